@@ -1,0 +1,236 @@
+Design review
+=============
+
+Before design work started, the architecture was reviewed by readers who had
+no part in writing it and who received only the requirements and the
+architecture. They worked concrete cases through it step by step, recomputed
+its budgets and reported only faults that they could demonstrate. Findings 1
+to 15 come from that review, and the architecture was fixed for each of them.
+A second review of the fixed architecture raised cases A to E, which are now
+design rules in the chapters Interface and Alignment algorithm.
+
+The last column names the test or run that covers each finding. A test that
+is not yet in the suite is marked "not yet written" until it lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 31 22
+
+   * - Item
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - A target 10% longer than its query. Once the bottom of the band
+       reaches the last query row the band steps right repeatedly, and from
+       the second step the top cell has neither its up nor its diagonal
+       neighbour in the band. No constant for the missing lanes keeps both
+       the score and the lane range right (match 2, mismatch -4, q 4, e 2 is
+       off by 10). Two down steps fail the same way at the bottom.
+     - serious
+     - Each PE gets mask flags for its up, left and diagonal neighbours, one
+       cycle ahead. A cell whose diagonal is masked is computed relative to
+       its one in-band neighbour, and a lane toward a masked neighbour is not
+       read.
+     - One-PE lane range proof over all mask combinations, PE unit test and
+       top-level jobs with runs of forced right and down moves (not yet
+       written)
+   * - 2
+     - Global job, query CA against target A. If row 0 and column 0 are
+       handled like masked cells the score is -10 instead of -4 for the
+       leading insertion. Local mode must score A against A as 2.
+     - serious
+     - Row 0 and column 0 are boundary cells whose values depend on the mode,
+       separate from the band masks. The walk emits the leading gaps they
+       imply, and the model and its full DP use the same boundary.
+     - Leading and trailing gap cases in each mode, model self-check against
+       full DP (not yet written)
+   * - 3
+     - Job B follows job A on one array. B's first anti-diagonals need target
+       residues and query rows that a feed of one residue per cycle has not
+       yet delivered, so B computes from A's leftovers, or from reset values
+       after a reset.
+     - serious
+     - A fill phase brings one target column and one query row with its
+       profile row per cycle, at the in-matrix edge rows, until the band lies
+       inside the matrix. No cell reads state of an earlier job.
+     - Back-to-back jobs with unrelated sequences, first job after reset,
+       fill at widths 64, 128 and 256, random start state (not yet written)
+   * - 4
+     - Local mode on a 128-wide group. The diagonal zero candidate and the
+       new-row score carry need the predecessor PE's value of the previous
+       cycle. A register on the link between arrays delays it by one
+       anti-diagonal, so every array seam gives wrong results.
+     - moderate
+     - Signals that move one PE per cycle around the ring (lanes, saturated
+       and absolute scores, target residue) cross arrays on an unregistered
+       link. Broadcasts and reductions are registered.
+     - Local-mode jobs on 128 and 256 groups with the best cell and the band
+       edges on array seams (not yet written)
+   * - 5
+     - A traceback job filling the store downward Z-drops at anti-diagonal
+       8,186. Run-ahead writes of anti-diagonals 8,192 onward wrap onto the
+       job's own anti-diagonals 0 to 4, and the walk reads corrupted bytes.
+     - serious
+     - The store drops writes for anti-diagonals above 8,191 in both fill
+       directions.
+     - Store checker assertion, jobs in both directions that Z-drop at 8,186
+       to 8,191, and a job that overflows on the last stored anti-diagonal
+       (not yet written)
+   * - 6
+     - The next descriptor of a queue is being fetched when the queue's
+       running job traps. Nothing cancels the fetch, so the job dispatches
+       into a halted queue, writes past the trap point and runs again after
+       resume. Queue reset, partition drain and steering changes have the
+       same window.
+     - serious
+     - The pick owns the job, and a picked job counts as in flight in every
+       stage. A squash removes it and its read returns are dropped (refined
+       by case A).
+     - Trap, queue reset, drain and steering change with a descriptor fetch
+       held back by the memory model, proof that no job is lost or
+       duplicated through dispatch (not yet written)
+   * - 7
+     - A write error on an operation record burst returns about 200 cycles
+       after the job's successful completion record was issued and while the
+       next job is already writing.
+     - serious
+     - The completion record is issued only after all record writes have
+       returned OKAY, and the next job of the queue writes records only after
+       that record has returned OKAY. A failed completion record goes to the
+       queue's trap registers and raises the interrupt. The fault point of a
+       write error is its response.
+     - SLVERR on a record burst and on a completion record, proof that no
+       result write happens past a trap point (not yet written)
+   * - 8
+     - Software resumes a queue whose trap record still waits behind an
+       earlier job's walk. The re-run job shares the ring slot of the trapped
+       one, so the ring gets two records, or a trap record after a success.
+     - serious
+     - A halting state, with resume, skip and reset accepted only in halted.
+       Completion slots follow a per-queue sequence number, so a re-run takes
+       a new slot. A queue reset squashes its jobs in flight first.
+     - Resume, skip and reset written in every queue state, including
+       halting with a walk in flight, and the in-order completion proof (not
+       yet written)
+   * - 9
+     - Job k of a queue walks an 8,000 anti-diagonal traceback while job k+1
+       traps at anti-diagonal 5. In ring order its record waits about 4,100
+       cycles, against a budget of 300.
+     - serious
+     - A trap record is written into its reserved slot as soon as the trap
+       commits. The producer index and the interrupt still advance in order.
+     - Trap latency for each cause with an earlier job of the queue still
+       walking (not yet written)
+   * - 10
+     - Software stops reading completions. Without a consumer index the ring
+       wraps and completions are lost, and stalling the writer would block the
+       group's walk.
+     - moderate
+     - A completion consumer index. A queue is picked only when it has a free
+       completion slot, so a full ring stops only that queue.
+     - Full completion ring on one queue while other queues run (not yet
+       written)
+   * - 11
+     - Arrays 0 and 1 join. The next-job slot is squashed and no job can be
+       validated for the new group before the switch, so its first
+       anti-diagonal comes about 415 cycles after the switch, against 64.
+     - serious
+     - During the drain each new leader picks, validates against the pending
+       partition and prefetches. The switch happens when the last forward
+       pass and walk read end, and the 64 cycles count from that end.
+     - Return-to-service measurement for every partition change, and cycle
+       counts of unaffected arrays against a run without the change (not yet
+       written)
+   * - 12
+     - 1x256 with traceback. Each walk step reads a remote store with about
+       3 cycles of latency, so a walk of about 5,000 cycles trails a forward
+       pass of 4,000 and utilization falls to 72 to 77%.
+     - serious
+     - Each array streams its own store rows in descending order, two per
+       cycle from its parity banks, and forwards only the bytes near the
+       walk's row. The step loop reads a local window.
+     - Chained 256 utilization with traceback on jobs of at least 4,000
+       anti-diagonals, traceback engine walk speed test (not yet written)
+   * - 13
+     - The PE loop written as sums, then maximum, then differences, then gap
+       updates takes about 3 to 5 ns at the slow corner, against 2.083 ns.
+     - serious
+     - Collapsed form. All candidates, comparisons and output lanes are
+       parallel multi-operand sums of registered lanes with one-hot selects,
+       about 1.6 ns.
+     - Synthesis and timing of one PE and one array at the slow corner (not
+       yet run)
+   * - 14
+     - Four leaders each read a 224-bit profile row per cycle during fill.
+       With single-port storage a publish takes 32 port cycles from each
+       leader and holds the arrays.
+     - moderate
+     - One-read-one-write storage per leader (or banks per set), so a publish
+       never meets a row read.
+     - Publish during a 4x64 run, with busy cycles of every array equal to
+       those of the run without the publish (not yet written)
+   * - 15
+     - One queue per array with 30 jobs of 1,000 to 6,000 bases each. The
+       arrays' total work differs by about 7.5%, so a whole-run utilization
+       figure measures the imbalance of the load rather than the arrays.
+     - moderate
+     - Utilization is measured over the window in which every array has work
+       waiting or running, and the whole-run figure is reported beside it.
+     - 4x64 utilization run reporting both figures (not yet written)
+   * - A
+     - A partition change squashes a queue's next job, which has not
+       started, while the queue's older job still streams its sequences. A
+       squash that bumps one epoch for the whole queue also drops the older
+       job's read returns, and that job stalls.
+     - serious
+     - A squash marks individual jobs by queue and completion sequence
+       number. Only read returns of marked jobs are dropped, and the older
+       job finishes normally.
+     - Squash of a younger job while the older job of its queue streams (not
+       yet written)
+   * - B
+     - A completion record write fails. The trap registers and interrupt
+       were defined, but not the slot, the parameter set, the later jobs or
+       the producer index, so later completions either wait forever behind
+       the missing record or pass it and leave a hole.
+     - serious
+     - At the error response the set is released, the queue's completion
+       sequence rolls back to the failed slot and its later jobs are
+       squashed, the producer index stays before the slot and the queue
+       halts once the squashes finish. Resume re-runs the job into the same
+       slot, skip gives the slot to the next job, reset empties the queue.
+     - SLVERR on a completion record with younger jobs in flight, followed
+       by resume, by skip and by reset (not yet written)
+   * - C
+     - A publish copies 32 rows over several cycles. A dispatch that names
+       the set during the copy acquires a set that is half old and half new,
+       and a second publish can overlap the first.
+     - serious
+     - A set is busy from the accepted publish until its last row is
+       written. A dispatch naming a busy set waits and then acquires the new
+       contents, and a publish during a copy is rejected and counted.
+     - Dispatch and publish in each cycle of a publish copy (not yet written)
+   * - D
+     - A descriptor whose band width differs from its group's width traps.
+       After a partition change, correct 128-wide jobs of a queue whose home
+       group is now 64 wide would trap and halt the queue.
+     - moderate
+     - A legal width that differs from the group's is not a trap. The job
+       returns to its queue unacquired, the queue is marked width-parked and
+       is not picked until a partition or steering change gives its group
+       that width. Only an illegal width code traps.
+     - Partition change under a queue of 128-wide jobs, then back (not yet
+       written)
+   * - E
+     - Local mode, a cell with a masked diagonal. Its zero candidate was to
+       come from the in-band neighbour's absolute score, which the PE carries
+       one anti-diagonal behind the lanes, so it is not known in the cycle
+       that needs it without a 32-bit add in the loop.
+     - moderate
+     - The candidate is formed from registered saturated scores and the
+       neighbour's lane, as the chapter Alignment algorithm gives in its
+       section on the local zero candidate.
+     - One-PE lane range proof in local mode, local-mode jobs with runs of
+       forced right and down moves (not yet written)

@@ -1,0 +1,1578 @@
+Interface
+=========
+
+Roadstead-SWA has one register port, one memory port and one interrupt line.
+You program it through 32-bit registers on an AXI4-Lite slave. Jobs live in
+memory: you write 64-byte descriptors into one of 16 descriptor rings and ring
+the queue's doorbell, and the block fetches each descriptor and its two
+sequences over a 128-bit AXI4 master, aligns them, writes the operation
+records of the alignment into your result buffer and ends each job with a
+64-byte completion record in the queue's completion ring. The interrupt tells
+you that completions are waiting or that a queue has stopped on a trap.
+
+This chapter defines everything you can observe at the ports. The result of a
+job (scores, cells, band path, direction bytes and the traceback walk) is
+defined in the chapter Alignment algorithm, which this chapter does not
+repeat.
+
+Ports
+-----
+
+All ports belong to the one clock domain of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - core clock, 480 MHz
+   * - ``rst_n``
+     - 1
+     - in
+     - synchronous reset, active low
+   * - ``s_axil_awaddr``
+     - 16
+     - in
+     - register write byte address
+   * - ``s_axil_awprot``
+     - 3
+     - in
+     - ignored
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - 1
+     - in, out
+     - write address handshake
+   * - ``s_axil_wdata``
+     - 32
+     - in
+     - write data
+   * - ``s_axil_wstrb``
+     - 4
+     - in
+     - ignored, a write always updates the whole word
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - 1
+     - in, out
+     - write data handshake
+   * - ``s_axil_bresp``
+     - 2
+     - out
+     - always OKAY
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - 1
+     - out, in
+     - write response handshake
+   * - ``s_axil_araddr``
+     - 16
+     - in
+     - register read byte address
+   * - ``s_axil_arprot``
+     - 3
+     - in
+     - ignored
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - 1
+     - in, out
+     - read address handshake
+   * - ``s_axil_rdata``
+     - 32
+     - out
+     - read data
+   * - ``s_axil_rresp``
+     - 2
+     - out
+     - always OKAY
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - 1
+     - out, in
+     - read data handshake
+   * - ``m_axi_arid``
+     - 4
+     - out
+     - read ID, different for each outstanding read
+   * - ``m_axi_araddr``
+     - 64
+     - out
+     - read byte address, a multiple of 16
+   * - ``m_axi_arlen``
+     - 8
+     - out
+     - beats minus one, 0 to 15
+   * - ``m_axi_arsize``
+     - 3
+     - out
+     - always 4 (16 bytes)
+   * - ``m_axi_arburst``
+     - 2
+     - out
+     - always INCR
+   * - ``m_axi_arcache``
+     - 4
+     - out
+     - always 4'b0011
+   * - ``m_axi_arprot``
+     - 3
+     - out
+     - always 3'b000
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - 1
+     - out, in
+     - read address handshake
+   * - ``m_axi_rid``
+     - 4
+     - in
+     - read ID of the beat
+   * - ``m_axi_rdata``
+     - 128
+     - in
+     - read data
+   * - ``m_axi_rresp``
+     - 2
+     - in
+     - OKAY and EXOKAY are success, SLVERR and DECERR are errors
+   * - ``m_axi_rlast``
+     - 1
+     - in
+     - last beat of a burst
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - 1
+     - in, out
+     - read data handshake
+   * - ``m_axi_awid``
+     - 4
+     - out
+     - always 0
+   * - ``m_axi_awaddr``
+     - 64
+     - out
+     - write byte address, a multiple of 16
+   * - ``m_axi_awlen``
+     - 8
+     - out
+     - beats minus one, 0 to 15
+   * - ``m_axi_awsize``, ``m_axi_awburst``, ``m_axi_awcache``, ``m_axi_awprot``
+     - 3, 2, 4, 3
+     - out
+     - same fixed values as on the read channel
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - 1
+     - out, in
+     - write address handshake
+   * - ``m_axi_wdata``
+     - 128
+     - out
+     - write data
+   * - ``m_axi_wstrb``
+     - 16
+     - out
+     - byte enables, low only for bytes the block must not change
+   * - ``m_axi_wlast``
+     - 1
+     - out
+     - last beat of a burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - 1
+     - out, in
+     - write data handshake
+   * - ``m_axi_bid``
+     - 4
+     - in
+     - write response ID
+   * - ``m_axi_bresp``
+     - 2
+     - in
+     - OKAY and EXOKAY are success, SLVERR and DECERR are errors
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - 1
+     - in, out
+     - write response handshake
+   * - ``irq``
+     - 1
+     - out
+     - level interrupt, active high
+
+Memory port
+~~~~~~~~~~~
+
+All bursts are INCR with 16-byte beats, 1 to 16 beats long, start on a
+16-byte boundary and do not cross a 4 KiB boundary. At most 16 reads are
+outstanding (address accepted, last beat not yet received), each on its own
+ID, so returns for different IDs can come back in any order and the block
+puts them back in order itself. At most 8 writes are outstanding (address
+accepted, response not yet received). All writes use ID 0, so their responses
+return in issue order. The W beats of a burst are driven only after its AW
+handshake. ``m_axi_rready`` and ``m_axi_bready`` are high whenever ``rst_n``
+is high, because each outstanding read has its buffer space reserved before
+its address is issued.
+
+Register port
+~~~~~~~~~~~~~
+
+The slave handles one read and one write at a time, and the two channels run
+independently. A write is accepted with ``s_axil_awready`` and
+``s_axil_wready`` high together, in a cycle in which ``s_axil_awvalid`` and
+``s_axil_wvalid`` are both high and no write response is waiting. It takes
+effect at the end of that cycle, and ``s_axil_bvalid`` rises in the next
+cycle. A write to the profile staging area (``0x4000`` to ``0x4403``) is not
+accepted while a publish copy runs (see Parameter sets). A read is accepted
+with ``s_axil_arready`` high whenever no read response is waiting. It returns
+the register contents of the cycle in which it was accepted, and
+``s_axil_rvalid`` rises in the next cycle. Address bits 1:0 are ignored.
+Unlisted addresses read as 0 and ignore writes. Writes to read-only registers
+and fields are ignored.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one reset, ``rst_n``, which is
+synchronous and active low. A reset of one cycle is enough.
+
+While ``rst_n`` is low no port accepts or starts a transfer:
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``
+and ``s_axil_rvalid`` are low, ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready`` are low, and ``irq``
+is low. In the first cycle in which ``rst_n`` is high the slave accepts a
+read, and a write whose address and data are both valid, just as in any
+later cycle.
+
+Reset returns all registers and fields to the reset values in the register
+tables, all queues to idle with their indices at 0, all parameter sets to not
+valid with a count of 0, the partition to 4x64 and the statistics counters to
+0. It drops all jobs and all outstanding AXI transactions. The memory system
+must therefore be reset together with the block, on the same ``rst_n``,
+because a response to a transaction issued before the reset would be taken
+for a new one. RAM contents (parameter set storage, sequence buffers,
+the reorder buffer and the traceback store) are not cleared. The block reads
+no RAM word that it has not written since reset.
+
+A single queue can also be reset by a register command, which empties that
+queue and leaves the rest of the block running (see Queue states and
+commands).
+
+Register map
+------------
+
+All registers are 32 bits wide. Access types:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Access
+     - Meaning
+   * - RW
+     - read and write
+   * - RO
+     - read only, writes are ignored
+   * - W1C
+     - read, write 1 to clear a bit, writing 0 leaves it
+   * - CMD
+     - write-only command bit, reads as 0
+
+The address space is split into four areas.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Addresses
+     - Area
+   * - ``0x0000`` to ``0x00FF``
+     - global registers and statistics
+   * - ``0x1000 + 0x40*q``
+     - registers of queue ``q``, 0 to 15
+   * - ``0x4000`` to ``0x43FF``
+     - substitution matrix staging
+   * - ``0x4400`` to ``0x443F``
+     - gap staging, publish and parameter set status
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 7 20 7 10 47
+
+   * - Offset
+     - Bits
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x0000``
+     - 31:0
+     - ID
+     - RO
+     - ``0x52445357``
+     - block identifier
+   * - ``0x0004``
+     - 31:0
+     - VERSION
+     - RO
+     - ``0x00000100``
+     - major version in bits 15:8, minor in bits 7:0
+   * - ``0x0008``
+     - 7:0
+     - CONFIG.ARRAYS
+     - RO
+     - 4
+     - number of arrays
+   * -
+     - 15:8
+     - CONFIG.QUEUES
+     - RO
+     - 16
+     - number of queues
+   * -
+     - 23:16
+     - CONFIG.SETS
+     - RO
+     - 8
+     - number of parameter sets
+   * -
+     - 31:24
+     - CONFIG.TB_DEPTH_LOG2
+     - RO
+     - 13
+     - log2 of the traceback depth in anti-diagonals (smaller in builds with
+       reduced depth)
+   * - ``0x0010``
+     - 0
+     - CTRL.ENABLE
+     - RW
+     - 0
+     - groups pick new jobs only while set, and jobs already picked finish
+   * - ``0x0014``
+     - 0
+     - STATUS.IDLE
+     - RO
+     - 1
+     - no job is in flight on any queue and no partition change is pending
+   * -
+     - 7:4
+     - STATUS.ACTIVE
+     - RO
+     - 0
+     - bit ``a`` is set while array ``a`` runs a forward pass or a walk
+   * - ``0x0020``
+     - 2:0
+     - PARTITION.CODE
+     - RW
+     - 0
+     - requested partition, the last accepted write
+   * - ``0x0024``
+     - 2:0
+     - PART_STATUS.CURRENT
+     - RO
+     - 0
+     - partition in force
+   * -
+     - 8
+     - PART_STATUS.PENDING
+     - RO
+     - 0
+     - a partition change is draining
+   * -
+     - 9
+     - PART_STATUS.REJECTED
+     - W1C
+     - 0
+     - a PARTITION write was rejected
+   * - ``0x0040``
+     - 15:0
+     - IRQ_STATUS.QUEUES
+     - W1C
+     - 0
+     - pending interrupt of each queue
+   * -
+     - 16
+     - IRQ_STATUS.RECONF
+     - W1C
+     - 0
+     - a partition change has taken effect
+   * - ``0x0044``
+     - 16:0
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - enable for each IRQ_STATUS bit
+   * - ``0x0080 + 4*a``
+     - 31:0
+     - STAT_BUSY[a]
+     - RO
+     - 0
+     - busy cycles of array ``a``
+   * - ``0x0090 + 4*a``
+     - 31:0
+     - STAT_CELLS[a]
+     - RO
+     - 0
+     - useful cells of the groups led by array ``a``
+   * - ``0x00A0``
+     - 31:0
+     - STAT_JOBS
+     - RO
+     - 0
+     - completion records made visible
+   * - ``0x00A4``
+     - 31:0
+     - STAT_PUBLISH_REJECTS
+     - RO
+     - 0
+     - rejected publish commands
+   * - ``0x00A8``
+     - 31:0
+     - STAT_IGNORED
+     - RO
+     - 0
+     - ignored queue commands and ring writes
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue ``q`` has the 16 registers below at ``0x1000 + 0x40*q`` plus the
+offset. Ring indices and completion sequence numbers are 16-bit counters that
+wrap. A ring of ``2^k`` entries holds index ``n`` in slot ``n mod 2^k``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 7 20 7 10 47
+
+   * - Offset
+     - Bits
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x00``
+     - 31:6
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - descriptor ring address bits 31:6 (bits 5:0 read as 0)
+   * - ``0x04``
+     - 31:0
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - descriptor ring address bits 63:32
+   * - ``0x08``
+     - 31:6
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - completion ring address bits 31:6 (bits 5:0 read as 0)
+   * - ``0x0C``
+     - 31:0
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - completion ring address bits 63:32
+   * - ``0x10``
+     - 3:0
+     - RING_SIZE.DESC
+     - RW
+     - 0
+     - log2 of the descriptor ring size in entries, 0 to 15
+   * -
+     - 11:8
+     - RING_SIZE.CPL
+     - RW
+     - 0
+     - log2 of the completion ring size in entries, 0 to 15
+   * - ``0x14``
+     - 15:0
+     - DESC_PROD
+     - RW
+     - 0
+     - producer index, the doorbell: one past the last descriptor you
+       have written
+   * - ``0x18``
+     - 15:0
+     - FETCH.INDEX
+     - RO
+     - 0
+     - descriptor index of the next pick
+   * -
+     - 31:16
+     - FETCH.SEQ
+     - RO
+     - 0
+     - completion sequence number of the next pick
+   * - ``0x1C``
+     - 15:0
+     - CPL_PROD
+     - RO
+     - 0
+     - completion producer index, one past the last visible record
+   * - ``0x20``
+     - 15:0
+     - CPL_CONS
+     - RW
+     - 0
+     - completion consumer index, one past the last record you have read
+   * - ``0x24``
+     - 0
+     - CTRL.ENABLE
+     - RW
+     - 0
+     - queue enable
+   * -
+     - 1
+     - CTRL.RESUME
+     - CMD
+     - 
+     - re-run the trapped job
+   * -
+     - 2
+     - CTRL.SKIP
+     - CMD
+     - 
+     - move past the trapped job
+   * -
+     - 3
+     - CTRL.RESET
+     - CMD
+     - 
+     - empty the queue
+   * - ``0x28``
+     - 2:0
+     - STATUS.STATE
+     - RO
+     - 0
+     - 0 idle, 1 running, 2 halting, 3 halted, 4 draining
+   * -
+     - 4
+     - STATUS.PARKED
+     - RO
+     - 0
+     - the queue waits for a group of width PARKED_BAND
+   * -
+     - 6:5
+     - STATUS.PARKED_BAND
+     - RO
+     - 0
+     - band width code of the parked descriptor
+   * -
+     - 7
+     - STATUS.STEER_PENDING
+     - RO
+     - 0
+     - a steering change waits for the queue's jobs in flight
+   * -
+     - 8
+     - STATUS.IGNORED
+     - W1C
+     - 0
+     - a command or ring write was ignored
+   * - ``0x2C``
+     - 1:0
+     - STEER.HOME
+     - RW
+     - ``q mod 4``
+     - home array, the last value written
+   * - ``0x30``
+     - 7:0
+     - COALESCE.COUNT
+     - RW
+     - 1
+     - completions per interrupt, 0 disables the count
+   * -
+     - 31:8
+     - COALESCE.TIMER
+     - RW
+     - 0
+     - cycles from the first unsignalled completion to the interrupt, 0
+       disables the timer
+   * - ``0x34``
+     - 3:0
+     - TRAP_INFO.CAUSE
+     - RO
+     - 0
+     - cause of the job the queue halted on
+   * -
+     - 4
+     - TRAP_INFO.LAST_OK
+     - RO
+     - 0
+     - TRAP_POS.LAST_D is valid
+   * -
+     - 5
+     - TRAP_INFO.RECORD_FAILED
+     - RO
+     - 0
+     - the job's completion record could not be written
+   * -
+     - 31:16
+     - TRAP_INFO.INDEX
+     - RO
+     - 0
+     - descriptor index of that job
+   * - ``0x38``
+     - 15:0
+     - TRAP_POS.LAST_D
+     - RO
+     - 0
+     - last committed anti-diagonal of that job
+   * -
+     - 31:16
+     - TRAP_POS.SEQ
+     - RO
+     - 0
+     - completion sequence number of that job
+   * - ``0x3C``
+     - 31:0
+     - TRAP_SCORE
+     - RO
+     - 0
+     - result score of that job's completion record
+
+Profile staging and parameter sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 7 20 7 10 47
+
+   * - Offset
+     - Bits
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x4000 + 32*a + 4*(b/4)``
+     - 31:0
+     - MATRIX
+     - RW
+     - 0
+     - entries ``(a, b)`` to ``(a, b+3)`` for ``b`` a multiple of 4, entry
+       ``(a, b+k)`` in byte ``k``
+   * - ``0x4400``
+     - 5:0
+     - GAPS.Q1
+     - RW
+     - 0
+     - gap open, first piece
+   * -
+     - 13:8
+     - GAPS.E1
+     - RW
+     - 0
+     - gap extend, first piece
+   * -
+     - 21:16
+     - GAPS.Q2
+     - RW
+     - 0
+     - gap open, second piece
+   * -
+     - 29:24
+     - GAPS.E2
+     - RW
+     - 0
+     - gap extend, second piece
+   * - ``0x4404``
+     - 2:0
+     - PUBLISH.SET
+     - RW
+     - 0
+     - a write publishes the staging to this set, a read returns the set of
+       the last publish
+   * -
+     - 8
+     - PUBLISH.REJECTED
+     - RO
+     - 0
+     - the last publish was rejected
+   * -
+     - 9
+     - PUBLISH.BUSY
+     - RO
+     - 0
+     - a publish copy is running
+   * - ``0x4420 + 4*s``
+     - 7:0
+     - SET_STATUS[s].COUNT
+     - RO
+     - 0
+     - jobs holding set ``s``
+   * -
+     - 8
+     - SET_STATUS[s].VALID
+     - RO
+     - 0
+     - set ``s`` has been published
+   * -
+     - 9
+     - SET_STATUS[s].BUSY
+     - RO
+     - 0
+     - set ``s`` is being copied
+
+Each matrix byte holds one signed 7-bit entry in bits 6:0. Bit 7 is ignored
+on a write and reads back as a copy of bit 6, so you can read an entry as a
+signed byte. Entry ``(a, b)`` is the score of query symbol ``a`` against
+target symbol ``b``.
+
+Jobs in memory
+--------------
+
+All structures in memory are little-endian.
+
+Sequences
+~~~~~~~~~
+
+A sequence is a window of residues at a byte address. Residue ``k`` of a
+window (``k`` from 0) is stored as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Alphabet
+     - Byte
+     - Bits
+   * - DNA (2-bit)
+     - ``base + k/4``
+     - ``2*(k mod 4) + 1 : 2*(k mod 4)``, so the first base is in the low
+       bits
+   * - protein (5-bit)
+     - ``base + k``
+     - 4:0, bits 7:5 are ignored
+
+DNA symbols are 0 to 3 and use entries 0 to 3 of the matrix. Query row ``i``
+of the alignment (``1 <= i <= M``) is residue ``QUERY_START + i - 1`` of the
+query window, and target column ``j`` is residue ``TARGET_START + j - 1`` of
+the target window, so the aligned residues are
+``window[start .. start + len - 1]``. A residue is inside its window when its
+index is below the declared window length. The block reads only the 16-byte
+beats that hold aligned residues inside the window.
+
+Descriptor
+~~~~~~~~~~
+
+Descriptor ``n`` of queue ``q`` is the 64 bytes at
+``DESC_BASE + 64*(n mod 2^RING_SIZE.DESC)``. The block reads it with one
+burst of four beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 9 20 62
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 1:0
+     - MODE
+     - 0 global, 1 extension, 2 local
+   * -
+     - 2
+     - TB
+     - 0 score only, 1 traceback
+   * -
+     - 3
+     - ALPHA
+     - 0 DNA (2-bit), 1 protein (5-bit)
+   * -
+     - 5:4
+     - BAND
+     - band width: 0 is 64, 1 is 128, 2 is 256
+   * -
+     - 6
+     - ZDROP_EN
+     - Z-drop enable
+   * -
+     - 10:8
+     - SET
+     - parameter set, 0 to 7
+   * - 2
+     - 15:0
+     - TAG
+     - job tag, copied into the completion record
+   * - 4
+     - 15:0
+     - ZDROP
+     - Z-drop threshold, unsigned
+   * - 6
+     - 15:0
+     - BONUS
+     - end bonus, unsigned, used in extension mode only
+   * - 8
+     - 63:0
+     - QUERY_BASE
+     - byte address of query residue 0
+   * - 16
+     - 63:0
+     - TARGET_BASE
+     - byte address of target residue 0
+   * - 24
+     - 31:0
+     - QUERY_WINDOW
+     - declared query window length in residues
+   * - 28
+     - 31:0
+     - TARGET_WINDOW
+     - declared target window length in residues
+   * - 32
+     - 31:0
+     - QUERY_START
+     - residue index of query row 1
+   * - 36
+     - 31:0
+     - TARGET_START
+     - residue index of target column 1
+   * - 40
+     - 15:0
+     - QUERY_LEN
+     - ``M``, the number of query rows
+   * - 42
+     - 15:0
+     - TARGET_LEN
+     - ``N``, the number of target columns
+   * - 48
+     - 63:0
+     - RESULT_BASE
+     - byte address of the result buffer (traceback jobs)
+   * - 56
+     - 31:0
+     - RESULT_SIZE
+     - result buffer size in bytes (traceback jobs)
+
+Bits 7 and 15:11 of the halfword at byte 0, and bytes 44 to 47 and 60 to 63,
+are reserved.
+The block ignores them, and you should write them as 0.
+
+Validation
+~~~~~~~~~~
+
+At dispatch the descriptor is checked in the order below. The first rule that
+fails decides the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - Rule
+     - Check
+     - Outcome when it fails
+   * - 1
+     - MODE is 0, 1 or 2
+     - trap, cause DESC
+   * - 2
+     - BAND is 0, 1 or 2
+     - trap, cause DESC
+   * - 3
+     - ZDROP_EN is 0 in global mode
+     - trap, cause DESC
+   * - 4
+     - QUERY_LEN and TARGET_LEN are each 1 to 32,768 for DNA, 1 to 8,192
+       for protein
+     - trap, cause DESC
+   * - 5
+     - for a traceback job, RESULT_SIZE is nonzero and a multiple of 4
+     - trap, cause DESC
+   * - 6
+     - for a traceback job, RESULT_BASE is a multiple of 4
+     - trap, cause DESC
+   * - 7
+     - the band width equals the width of the group that picked the job
+     - the job is parked, not trapped (see Width parking)
+   * - 8
+     - parameter set SET is valid
+     - trap, cause SET
+
+Window lengths and start offsets are not checked at dispatch. A residue
+outside its window traps only when the job needs it (see Traps). A score-only
+job ignores RESULT_BASE and RESULT_SIZE.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+The completion record with sequence number ``s`` is written with one burst of
+four beats to ``CPL_BASE + 64*(s mod 2^RING_SIZE.CPL)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 9 18 64
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 3:0
+     - CAUSE
+     - trap cause, 0 when the job did not trap
+   * -
+     - 4
+     - TRAPPED
+     - the job trapped
+   * -
+     - 5
+     - ZDROP
+     - the job terminated on Z-drop
+   * -
+     - 6
+     - LAST_OK
+     - LAST_D is valid
+   * -
+     - 7
+     - MQE_OK
+     - the end-of-query maximum exists
+   * -
+     - 8
+     - MTE_OK
+     - the end-of-target maximum exists
+   * -
+     - 9
+     - BONUS
+     - the extension result is the end-of-query maximum plus the end bonus
+   * -
+     - 10
+     - TB
+     - the job was a traceback job
+   * - 2
+     - 15:0
+     - TAG
+     - TAG of the descriptor, 0 when the descriptor could not be read
+   * - 4
+     - 15:0
+     - LAST_D
+     - last committed anti-diagonal
+   * - 6
+     - 15:0
+     - INDEX
+     - descriptor index of the job
+   * - 8
+     - 15:0
+     - SEQ
+     - completion sequence number of this record
+   * - 10
+     - 3:0
+     - QUEUE
+     - queue number
+   * - 12
+     - 31:0
+     - SCORE
+     - result score, signed
+   * - 16
+     - 15:0
+     - END_I
+     - end cell row
+   * - 18
+     - 15:0
+     - END_J
+     - end cell column
+   * - 20
+     - 31:0
+     - GMAX
+     - global maximum, signed
+   * - 24
+     - 15:0
+     - GMAX_I
+     - row of the global maximum
+   * - 26
+     - 15:0
+     - GMAX_J
+     - column of the global maximum
+   * - 28
+     - 31:0
+     - MQE
+     - end-of-query maximum, signed
+   * - 32
+     - 15:0
+     - MQE_J
+     - its column
+   * - 34
+     - 15:0
+     - MTE_I
+     - row of the end-of-target maximum
+   * - 36
+     - 31:0
+     - MTE
+     - end-of-target maximum, signed
+   * - 40
+     - 31:0
+     - OP_COUNT
+     - number of operation records in the result buffer
+   * - 44
+     - 31:0
+     - FIRST
+     - byte offset of the first record in the result buffer
+   * - 48
+     - 31:0
+     - CELLS
+     - useful cells of the job up to LAST_D
+   * - 52
+     - 
+     - 
+     - reserved, written as 0
+
+A field that is not valid is written as 0. For a job that did not trap,
+SCORE and the end cell follow the chapter Alignment algorithm, section
+Results by mode, LAST_D is the terminating anti-diagonal, and GMAX starts at
+0 in cell (0, 0). The fields of a trapped job are given under Traps. Bits
+15:11 of the halfword at byte 0 and bits 15:4 of the halfword at byte 10 are
+written as 0.
+
+Operation records
+~~~~~~~~~~~~~~~~~
+
+A traceback job writes its alignment as 32-bit operation records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - OP
+     - 0 M (query residue against target residue), 1 I (query residue
+       against a gap), 2 D (target residue against a gap)
+   * - 31:4
+     - LEN
+     - run length, 1 or more
+
+The records occupy the top of the result buffer. The last record is at byte
+offset ``RESULT_SIZE - 4`` and the first at
+``FIRST = RESULT_SIZE - 4*OP_COUNT``, or 0 when OP_COUNT is 0, so reading
+from FIRST upward gives the alignment in forward order, from its start cell
+to its end cell. Two adjacent records never have the same OP. Leading gaps
+that the matrix boundary implies are included. The start cell is the end cell
+less the total length of the M and I records in rows and of the M and D
+records in columns. The block writes only the bytes of the records, so the
+buffer below FIRST is left unchanged. An empty alignment has OP_COUNT 0.
+
+Job flow
+--------
+
+Queues and rings
+~~~~~~~~~~~~~~~~
+
+To set up queue ``q``, you write its ring bases and sizes while the queue is
+idle, choose its home array with STEER and set CTRL.ENABLE, which makes it
+running. To submit jobs, you write descriptors into the slots from DESC_PROD
+onward and then write DESC_PROD one past the last of them. A descriptor slot
+must keep its contents until the job's completion record is visible and the
+queue has moved past it, because a halted queue may fetch it again. DESC_PROD
+must therefore not run more than ``2^RING_SIZE.DESC`` ahead of the oldest
+descriptor still in use. The completion ring needs no such care, because a
+job is picked only when it has a free completion slot.
+
+A completion record is visible when CPL_PROD has passed its sequence number.
+Slots at and beyond CPL_PROD have undefined contents. After reading records
+you write CPL_CONS forward, to at most CPL_PROD, which frees their slots.
+
+Picking and dispatch
+~~~~~~~~~~~~~~~~~~~~
+
+Each group has one next-job slot. Whenever that slot is free, the group picks
+one queue round-robin by queue number, starting after the queue it picked
+last, among the queues that are eligible. A queue is eligible when all of the
+following hold:
+
+- CTRL.ENABLE of the block is set.
+- The queue is running, not parked and has no steering change pending.
+- Its home array belongs to the group.
+- DESC_PROD differs from FETCH.INDEX.
+- ``FETCH.SEQ - CPL_CONS`` (mod 2^16) is below ``2^RING_SIZE.CPL``, so the
+  job has a free completion slot.
+
+The pick owns the job. It takes FETCH.INDEX and FETCH.SEQ for the job,
+increments both, and starts the descriptor read. From the pick until its
+completion record has returned OKAY, or until it is squashed or parked, the
+job is in flight.
+
+The dispatch is the one cycle in which the descriptor is validated and its
+parameter set acquired. A job that passes validation holds that one set, and
+runs on that one group, until it completes. The next job of a group starts
+at the earliest in the cycle after the current job's forward pass ends.
+
+Completion
+~~~~~~~~~~
+
+After termination a traceback job walks back and its records are written.
+The completion record is issued once all record writes of the job have
+returned OKAY. CPL_PROD advances past it when its write returns OKAY, and its
+parameter set is released in that cycle.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+- Jobs of one queue are picked in ring order and run on the group of the
+  queue's home array.
+- Completion sequence numbers are assigned at the pick, in pick order. A job
+  that runs again takes a new number, except after a failed completion
+  record (see Traps).
+- CPL_PROD advances one record at a time in sequence order, and only when
+  the record's write has returned OKAY. A queue issues its next completion
+  record only after the previous one has returned OKAY.
+- A trap record does not wait for earlier records. It is written into the
+  slot of its own sequence number, beyond CPL_PROD, as soon as its trap
+  commits, and becomes visible in order.
+- A job writes its operation records only after the completion record of
+  the previous job of its queue has returned OKAY.
+- A squash removes a job from flight with no effect on memory. It marks the
+  jobs it removes by queue and completion sequence number, and only read
+  returns of marked jobs are dropped, so an older job of the same queue that
+  is still streaming its sequences finishes normally. A squash always removes
+  the job and every younger job of its queue, and the queue's FETCH.INDEX and
+  FETCH.SEQ roll back to the oldest job removed. A removed job that holds a
+  parameter set releases it when it leaves.
+- Queues do not wait for each other. Between queues the order of completions
+  is free.
+
+Interrupts
+----------
+
+``irq`` is high when any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. It is
+driven from a register, one cycle after the bit. Each IRQ_STATUS bit stays
+set until you write 1 to it.
+
+The pending bit of queue ``q`` is set by any of these events:
+
+- Completion coalescing fires.
+- The queue enters halted.
+- A completion record of the queue fails to write (at its error response).
+
+For coalescing the queue counts completion records made visible since the
+count was last cleared. When the count reaches COALESCE.COUNT, the pending bit
+is set and the count clears, in the cycle in which CPL_PROD shows the record.
+When COALESCE.TIMER is nonzero a timer starts as the count leaves 0, and when
+it has run TIMER cycles with the count still nonzero, the pending bit is set
+and the count clears. A count of 0 disables the first trigger and a timer of
+0 the second. Writing COALESCE restarts neither.
+
+IRQ_STATUS.RECONF is set in the cycle a partition change takes effect.
+
+Parameter sets
+--------------
+
+The block holds eight parameter sets. Each contains a 32 by 32 substitution
+matrix of entries from -64 to 63 and the four gap costs Q1, E1, Q2 and E2
+from 0 to 63. You write a set in two steps: fill the staging area (MATRIX and
+GAPS), then write the set number to PUBLISH.SET.
+
+A publish is accepted when all of the following hold in that cycle, and is
+otherwise rejected, which sets PUBLISH.REJECTED and increments
+STAT_PUBLISH_REJECTS:
+
+- No publish copy is running.
+- The set's SET_STATUS.COUNT is 0.
+- No dispatch acquires that set in the same cycle.
+
+An accepted publish clears PUBLISH.REJECTED and sets the set's VALID and
+BUSY. The staging is copied into the set one matrix row per cycle. BUSY
+stays set until the last row is written, at most 40 cycles after the accepted
+write. A dispatch that names a busy set waits until BUSY clears and then
+acquires the new contents. The staging
+area keeps its contents, so you can publish it to another set next.
+
+A set's SET_STATUS.COUNT rises at each dispatch that acquires it and falls
+when a job that holds it releases it. That happens at the OKAY or error
+response of the job's completion record, or when the job is squashed. A job
+that traps at dispatch does not acquire its set.
+
+A publish never stops an array. Parameter sets are not cleared by a queue
+reset, and a set stays valid until the block is reset.
+
+Reconfiguration
+---------------
+
+Partitions
+~~~~~~~~~~
+
+The four arrays form groups. A group is led by its lowest array, runs one
+forward pass at a time and has the band width given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 40 30
+
+   * - Code
+     - Partition
+     - Groups
+     - Band widths
+   * - ``3'b000``
+     - 4x64
+     - {0}, {1}, {2}, {3}
+     - 64, 64, 64, 64
+   * - ``3'b001``
+     - 128+64+64
+     - {0, 1}, {2}, {3}
+     - 128, 64, 64
+   * - ``3'b010``
+     - 64+64+128
+     - {0}, {1}, {2, 3}
+     - 64, 64, 128
+   * - ``3'b011``
+     - 2x128
+     - {0, 1}, {2, 3}
+     - 128, 128
+   * - ``3'b111``
+     - 1x256
+     - {0, 1, 2, 3}
+     - 256
+
+To change the partition you write its code to PARTITION. The write is
+rejected, setting PART_STATUS.REJECTED and changing nothing, when the code is
+not in the table or a change is already pending. A write of the code in force
+with nothing pending has no effect. Otherwise PENDING is set and the change
+drains only the affected arrays, those whose group differs between the two
+partitions:
+
+1. Jobs of the affected arrays that were picked but have not started are
+   squashed back to their queues.
+2. Jobs already running on the affected arrays finish their forward passes
+   and walks. Their records and completion records are written afterwards as
+   usual.
+3. Meanwhile the leader of each new group picks, validates against the new
+   partition and prefetches its first job.
+4. The partition changes as soon as the last forward pass and the last walk
+   on the affected arrays have ended. CURRENT takes the new code, PENDING
+   clears and IRQ_STATUS.RECONF is set.
+5. Each new group starts the first anti-diagonal of its first job within 64
+   cycles of that end.
+
+Arrays that are not affected keep running and lose no cycles. A halted queue
+stays halted across the change.
+
+Steering
+~~~~~~~~
+
+A queue runs on the group that contains its home array. When you write a new
+home to STEER while the queue has no job in flight, it moves at once. If it
+has jobs in flight, STEER_PENDING is set and the queue is not picked until
+they have all left flight, and it then moves and STEER_PENDING clears. A
+second write while the change is pending replaces its target. No array stops
+for a steering change.
+
+Width parking
+~~~~~~~~~~~~~
+
+A descriptor with a legal band width that differs from the width of the group
+that picked it (the width in the pending partition while a change drains) is
+not a trap. The job returns to its queue without acquiring its set: FETCH
+rolls back to it, PARKED is set and PARKED_BAND holds its width code. The
+queue is not eligible while parked, and the group picks other queues. PARKED
+clears as soon as the group of the queue's home array has width PARKED_BAND,
+after a partition change is accepted or takes effect or a steering change
+moves the queue. A queue reset also clears it. Only an illegal width code
+traps.
+
+Traps
+-----
+
+A trap stops a job at a defined point. The job keeps everything up to that
+point and nothing after it: no write of the job past the trap point reaches
+memory. Causes found before or during the forward pass stop it at an
+anti-diagonal, and the job's last committed anti-diagonal is the one before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 45 35
+
+   * - Code
+     - Cause
+     - Raised when
+     - Trap point
+   * - 1
+     - TB_DEPTH
+     - a traceback job has not terminated by the last anti-diagonal that the
+       store holds, ``2^TB_DEPTH_LOG2 - 1``
+     - anti-diagonal ``2^TB_DEPTH_LOG2`` (8,192)
+   * - 2
+     - WINDOW
+     - a query row or target column that the job needs lies outside its
+       declared window
+     - the first anti-diagonal that needs the residue
+   * - 3
+     - DESC
+     - a validation rule of cause DESC fails
+     - before anti-diagonal 0
+   * - 4
+     - SET
+     - the parameter set is not valid
+     - before anti-diagonal 0
+   * - 5
+     - RESULT_OVF
+     - the walk emits more records than fit in RESULT_SIZE
+     - the first record that does not fit
+   * - 6
+     - AXI_READ
+     - an error response on a beat of the descriptor, or on a sequence beat
+       that holds a residue the job needs
+     - before anti-diagonal 0 for the descriptor, otherwise the first
+       anti-diagonal that needs a residue of the beat
+   * - 7
+     - AXI_WRITE
+     - an error response to an operation record write
+     - that write response
+
+Query row ``i`` is needed from the first anti-diagonal on which the band holds
+a cell ``(i, j)`` with ``1 <= j <= N``, and target column ``j`` from the first
+on which it holds a cell ``(i, j)`` with ``1 <= i <= M``. A bad residue that
+the job never needs, because the job terminates first, does not trap. When
+two causes fall on the same anti-diagonal, the lower code wins. Before
+anti-diagonal 0, a descriptor read error comes first, then DESC, then SET.
+
+A cause on anti-diagonal ``r`` commits when the job has committed
+anti-diagonal ``r - 1`` without terminating, or at once for ``r = 0``. A job
+that terminates at or before ``r - 1`` (normally or on Z-drop) does not trap.
+A traceback job whose last anti-diagonal is 8,191 therefore completes, and
+one whose last anti-diagonal is 8,192 traps with LAST_D 8,191.
+
+Trap record
+~~~~~~~~~~~
+
+The completion record of a trapped job has TRAPPED set and CAUSE given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Trap point
+     - Record contents
+   * - before anti-diagonal 0
+     - LAST_OK, MQE_OK and MTE_OK clear, all scores, cells and counts 0
+   * - at anti-diagonal ``r``
+     - LAST_D is ``r - 1`` (LAST_OK clear when ``r`` is 0). GMAX, MQE and
+       MTE are the maxima up to LAST_D, SCORE and the end cell equal GMAX and
+       its cell, CELLS counts up to LAST_D, OP_COUNT is 0
+   * - RESULT_OVF
+     - result fields as for a completed job. The records that fit are all
+       written. They are the first ``RESULT_SIZE/4`` that the walk emits,
+       which hold the end of the alignment, so OP_COUNT is ``RESULT_SIZE/4``
+       and FIRST is 0
+   * - AXI_WRITE
+     - result fields as for a completed job, OP_COUNT 0. Record writes issued
+       before the error response may have reached memory. No write of the
+       job except its trap record is issued after the error response
+
+The last beat of a trap record is accepted on the W channel within 300 cycles
+of the cycle in which its faulting anti-diagonal would have started (before
+anti-diagonal 0, of the dispatch, and for AXI_WRITE, of the error response),
+whatever earlier jobs of the queue are doing. This holds with memory at
+200 cycles of latency and 80% ready.
+
+Halting
+~~~~~~~
+
+When a trap commits, the queue enters halting (from running or draining).
+Its trap registers take the job's cause, descriptor index, sequence number,
+last committed anti-diagonal and result score, with RECORD_FAILED clear. All
+younger jobs of the queue are squashed, FETCH.INDEX is set to the trapped
+job's descriptor index and FETCH.SEQ to one past its sequence number. The
+trap record is written into its reserved slot. The queue enters halted, and
+its pending interrupt bit is set, once the trap record is visible and all
+squashed jobs have released their sets.
+
+Failed completion record
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion record whose write returns an error cannot tell you anything,
+so the queue's trap registers do instead. At the error response:
+
+- TRAP_INFO.CAUSE takes the record's cause, or AXI_WRITE when it had none,
+  and RECORD_FAILED is set. TRAP_POS and TRAP_SCORE take the record's values.
+- The queue's pending interrupt bit is set.
+- The job releases its parameter set.
+- All younger jobs of the queue are squashed. FETCH.INDEX points at the
+  failed job and FETCH.SEQ is rolled back to the failed slot.
+- CPL_PROD does not pass the failed slot.
+
+The queue enters halting and becomes halted once its squashed jobs have
+released their sets.
+
+If an older job traps, or its completion record fails, while the queue is
+halting for a younger job, the younger job is squashed with the rest and the
+queue halts on the older one. The trap registers then describe the older job.
+They keep their values until the next trap of the queue or a queue reset.
+
+Queue states and commands
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 82
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - idle
+     - not enabled and no job in flight
+   * - 1
+     - running
+     - enabled, picks jobs
+   * - 2
+     - halting
+     - a job trapped, younger jobs are being squashed and the trap record is
+       not yet visible
+   * - 3
+     - halted
+     - waits for resume, skip or reset
+   * - 4
+     - draining
+     - ENABLE was cleared and jobs in flight are completing
+
+Setting ENABLE moves an idle or draining queue to running. Clearing it moves
+a running queue to draining, or straight to idle with nothing in flight, and
+a draining queue becomes idle when its last job leaves flight. In halting and
+halted ENABLE is stored and only takes effect on resume or skip.
+
+The commands in CTRL act as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Command
+     - Accepted in
+     - Effect
+   * - RESUME
+     - halted
+     - the queue continues from FETCH.INDEX, so the trapped job runs again
+       with sequence number FETCH.SEQ. That is a new slot after a trap and the
+       same slot after a failed completion record
+   * - SKIP
+     - halted
+     - FETCH.INDEX advances past the trapped job and the queue continues,
+       so the next job takes FETCH.SEQ
+   * - RESET
+     - idle, halted
+     - the queue becomes idle with ENABLE clear. DESC_PROD, FETCH,
+       CPL_PROD, CPL_CONS, the trap registers, STATUS bits, the coalescing
+       count and timer and the queue's IRQ_STATUS bit are cleared. Ring bases
+       and sizes, STEER and COALESCE keep their values
+
+After RESUME or SKIP the queue is running if ENABLE, as written in the same
+write, is set, and idle otherwise. A command written in a state where it is
+not accepted is ignored: it changes nothing, sets STATUS.IGNORED and
+increments STAT_IGNORED. A write with more than one command bit set is
+ignored in the same way, whatever the state. ENABLE in such a write still
+takes effect. Writes to DESC_BASE, CPL_BASE and RING_SIZE outside idle are
+ignored and counted in the same way.
+
+Statistics
+----------
+
+The statistics counters are 32 bits wide, read only, wrap at 2^32 and are
+cleared by reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Counter
+     - Counts
+   * - STAT_BUSY[a]
+     - cycles in which array ``a`` advances an anti-diagonal of a job,
+       including anti-diagonals computed past the job's termination
+   * - STAT_CELLS[a]
+     - CELLS of each forward pass that ended, normally or on a trap, on a
+       group led by array ``a``
+   * - STAT_JOBS
+     - completion records made visible, trap records included
+   * - STAT_PUBLISH_REJECTS
+     - rejected publish commands
+   * - STAT_IGNORED
+     - ignored queue commands and ring writes
+
+Busy cycles depend on memory timing. A job squashed during its forward pass
+adds no cells. Without squashes, the sum of STAT_CELLS equals the sum of CELLS
+over the visible completion records.
+
+Where requests meet
+-------------------
+
+The table lists the places where two requests can meet on one register,
+index, parameter set or array, and what happens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - DESC_PROD write in the cycle of a pick of that queue
+     - The pick sees the old value. A new descriptor is eligible from the
+       next cycle.
+   * - CPL_CONS write in the cycle of a pick, or of a completion of that
+       queue
+     - The pick's free-slot test sees the old value. The completion is not
+       affected, because its slot was reserved at its pick.
+   * - Publish in the cycle of a dispatch that acquires that set
+     - The dispatch wins and acquires the old contents. The publish is
+       rejected and counted.
+   * - Publish of a set whose SET_STATUS.COUNT is nonzero, including in the
+       cycle in which its last holder releases it
+     - Rejected and counted. The publish sees the count before the release.
+   * - Publish while a copy runs, to any set
+     - Rejected and counted.
+   * - Staging write (MATRIX or GAPS) during a publish copy
+     - The write is not accepted until the copy has written its last row,
+       so it cannot reach the set being copied. Register writes wait behind
+       it.
+   * - Dispatch naming a set that is being copied
+     - The dispatch waits until the copy ends and then acquires the new
+       contents.
+   * - Dispatch naming a set that is not valid, in the cycle of an accepted
+       publish of that set
+     - The dispatch sees the set not valid and traps with cause SET.
+   * - Dispatches of two groups acquiring one set in one cycle, or acquires
+       and releases of one set in one cycle
+     - All take effect. SET_STATUS.COUNT changes by the acquires less the
+       releases.
+   * - RESUME, SKIP or RESET written while the queue is running, halting or
+       draining (or RESUME or SKIP while idle)
+     - Ignored, STATUS.IGNORED set and STAT_IGNORED incremented.
+   * - A command written in the cycle in which the queue enters halted
+     - The command sees the old state, halting, and is ignored.
+   * - Two or more command bits in one CTRL write
+     - Ignored and counted. The ENABLE bit of the write takes effect.
+   * - RESET while a descriptor fetch of the queue is outstanding
+     - A fetch is outstanding only for a job in flight, and RESET is accepted
+       only with nothing in flight, so the RESET is ignored. A fetch of a
+       squashed job returns and is dropped.
+   * - Trap commit in the cycle in which ENABLE is cleared
+     - The queue enters halting, with ENABLE stored clear.
+   * - PARTITION write while a change is pending
+     - Rejected, PART_STATUS.REJECTED set.
+   * - Pick or dispatch on an affected array in the cycle a partition change
+       is accepted
+     - The job is squashed back to its queue if it has not started.
+       Validation from the next cycle uses the new partition.
+   * - STEER write while the queue has jobs in flight, or in the cycle of a
+       pick of the queue
+     - The picked job counts as in flight on the old group. The queue stops
+       being picked and moves once its last job leaves flight.
+   * - Counter read in the cycle of an increment
+     - The read returns the value before the increment. The increment is not
+       lost.
+   * - W1C write in the cycle in which the same status bit is set again
+     - The bit stays set.
+   * - AXI4-Lite read and write to one register in one cycle
+     - The read returns the value before the write.
+   * - Read return for a job in the cycle in which that job is squashed
+     - The return is dropped.
+   * - Trap commits of different queues, or their completion records, in one
+       cycle
+     - Independent. The order between queues is free.
+   * - A younger job's trap commits while an older job of the queue still
+       walks or writes
+     - The older job completes normally first. The trap record waits in its
+       reserved slot and becomes visible after the older record.
+   * - An older job traps, or its completion record fails, while the queue
+       is halting for a younger job
+     - The younger job is squashed and the queue halts on the older one.
