@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Block synthesis at the slow corner
+set -euo pipefail
+
+top=${1:-rds_pe}
+rtl_dir=${RTL_DIR:-rtl}
+file_list=${FILE_LIST:-$rtl_dir/$top.f}
+out_dir=${OUT_DIR:-build/synth/$top}
+sdc_file=${SDC_FILE:-syn/rds.sdc}
+threads=${THREADS:-$(nproc)}
+platform=${PLATFORM_DIR:-${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}/platforms/asap7}
+tools_dir=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+
+# Check inputs
+for file in "$file_list" "$sdc_file"; do
+  [[ -f $file ]] || { echo "synth: $file not found" >&2; exit 2; }
+done
+
+# Collect slow-corner libraries
+lib_dir=$platform/lib/NLDM
+SYNTH_LIBS=""
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  lib=$lib_dir/asap7sc7p5t_$group
+  [[ -f $lib ]] || { echo "synth: $lib not found" >&2; exit 2; }
+  SYNTH_LIBS+="$lib "
+done
+
+# Add macro libraries last, because the first library sets the units
+SYNTH_LIBS+=${MACRO_LIBS:-}
+SYNTH_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
+export SYNTH_LIBS SYNTH_DONT_USE
+
+# Synthesize
+mkdir -p "$out_dir"
+echo "synth: $top from $file_list into $out_dir"
+status=0
+gatesyn "$tools_dir/synth.tcl" "$top" "$out_dir" "$file_list" "$sdc_file" "$threads" \
+  2>&1 | tee "$out_dir/synth.log" || status=$?
+if [[ $status -ne 0 || ! -f $out_dir/summary.txt ]]; then
+  echo "synth: $top failed, see $out_dir/synth.log" >&2
+  exit 1
+fi
+
+# Judge the slack of the timing report
+# The run's own closing estimate (FLOW-040) can differ from the timing report by
+# some tens of ps, so it is shown beside it.
+grep '\[FLOW-040\]' "$out_dir/synth.log" | sed 's/^Note: /synth: /' || true
+slack=$(awk '$1 == "worst_slack_ps" {print $2}' "$out_dir/summary.txt")
+cells=$(awk '$1 == "cells" {print $2}' "$out_dir/summary.txt")
+if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+  echo "FAIL  synth-$top  (slack $slack ps, $cells cells)"
+  exit 1
+fi
+echo "PASS  synth-$top  (slack $slack ps, $cells cells)"
