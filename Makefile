@@ -1,0 +1,93 @@
+# Roadstead-SWA build
+
+RTL_DIR ?= rtl
+BUILD_DIR ?= build
+LINT_WAIVERS ?= rtl/lint/verilator.vlt
+TEST_LIST ?= dv/tests/tests.list
+KNOWN_ISSUES ?= dv/tests/known_issues.list
+COVERAGE_CONFIG ?= $(wildcard dv/tests/coverage.vlt)
+COVERAGE_MIN ?= 90
+TOP ?= rds_pe
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+FILE_LISTS := $(sort $(wildcard $(RTL_DIR)/*.f))
+top_of = $(basename $(notdir $(1)))
+
+# Use -f for lists that name files from here, -F for lists relative to their own folder
+list_flag = $(shell word=$$(sed -e 's://.*::' -e 's:#.*::' $(1) | tr -s ' \t' '\n' | grep -v -e '^$$' -e '^[-+]' | head -n 1); \
+  if [ -z "$$word" ] || [ -e "$$word" ]; then echo -f; else echo -F; fi)
+
+# Run one check, print its verdict and keep its log
+define check
+  if $(2) > $(BUILD_DIR)/checks/$(1).log 2>&1; then \
+    echo "PASS  $(1)"; \
+  else \
+    echo "FAIL  $(1)  (log $(BUILD_DIR)/checks/$(1).log)"; tail -n 20 $(BUILD_DIR)/checks/$(1).log | sed 's/^/      /'; status=1; \
+  fi;
+endef
+
+RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) --jobs $(JOBS) \
+  --sim-command "$(abspath $(SIM_RUN))"
+
+.PHONY: ci lint test elab synth model formal coverage mutants clean versions
+
+ci:
+	@status=0; for target in lint test elab; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+
+lint:
+	@mkdir -p $(BUILD_DIR)/checks; status=0; \
+	$(if $(FILE_LISTS),,echo "lint: no file lists in $(RTL_DIR)";) \
+	$(foreach list,$(FILE_LISTS),\
+	  $(call check,lint-verilator-$(call top_of,$(list)),verilator --lint-only -Wall -I$(RTL_DIR) $(LINT_WAIVERS) \
+	    $(call list_flag,$(list)) $(list) --top-module $(call top_of,$(list))) \
+	  $(call check,lint-slang-$(call top_of,$(list)),slang -I $(RTL_DIR) $(call list_flag,$(list)) $(list) \
+	    --top $(call top_of,$(list)))) \
+	exit $$status
+
+elab:
+	@mkdir -p $(BUILD_DIR)/checks; status=0; \
+	$(if $(FILE_LISTS),,echo "elab: no file lists in $(RTL_DIR)";) \
+	$(foreach list,$(FILE_LISTS),\
+	  $(call check,elab-$(call top_of,$(list)),$(call ELAB_CHECK,$(call top_of,$(list)),$(call list_flag,$(list)),$(list)))) \
+	exit $$status
+
+test:
+	@$(RUN_TESTS) --kinds sim,c --build $(BUILD_DIR)/tests
+
+formal:
+	@$(RUN_TESTS) --kinds formal --build $(BUILD_DIR)/formal
+
+# Count coverage in the RTL only
+COVERAGE_SCOPE = $(BUILD_DIR)/coverage/scope.vlt
+
+coverage:
+	@rm -rf $(BUILD_DIR)/coverage; mkdir -p $(BUILD_DIR)/coverage
+	@printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "*/dv/*"\n' > $(COVERAGE_SCOPE)
+	@$(RUN_TESTS) --kinds sim --build $(BUILD_DIR)/coverage/tests --coverage $(BUILD_DIR)/coverage/data \
+	  $(addprefix --coverage-config ,$(COVERAGE_SCOPE) $(COVERAGE_CONFIG))
+	@ls $(BUILD_DIR)/coverage/data/*.dat > /dev/null 2>&1 || { echo "FAIL  coverage  (no coverage data)"; exit 1; }
+	@verilator_coverage --write $(BUILD_DIR)/coverage/merged.dat $(BUILD_DIR)/coverage/data/*.dat
+	@verilator_coverage --write-info $(BUILD_DIR)/coverage/merged.info $(BUILD_DIR)/coverage/merged.dat
+	@verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(BUILD_DIR)/coverage/merged.dat \
+	  | tee $(BUILD_DIR)/coverage/summary.txt
+	@awk -v least=$(COVERAGE_MIN) '$$1 == "line" || $$1 == "branch" { share = $$3 + 0; \
+	  verdict = share >= least ? "PASS" : "FAIL"; failed += share < least; \
+	  printf "%s  coverage-%s  (%.1f%%, at least %d%%)\n", verdict, $$1, share, least } \
+	  END { exit failed > 0 }' $(BUILD_DIR)/coverage/summary.txt
+
+synth:
+	@RTL_DIR=$(RTL_DIR) OUT_DIR=$(BUILD_DIR)/synth/$(TOP) $(SYNTH_RUN) $(TOP)
+
+model:
+	@$(MAKE) -C dv/model
+
+mutants:
+	@dv/mutants/run.sh --enabled dv/mutants/enabled.list
+
+versions:
+	@$(TOOL_VERSIONS) && verilator --version && slang --version | head -n 1 && sby --version && yosys -V
+
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

@@ -1,0 +1,123 @@
+Building and testing
+====================
+
+You build and test Roadstead-SWA with make from the repository root. Each target runs a set of
+checks, prints one ``PASS`` or ``FAIL`` line for each check as it ends, and exits non-zero when any
+check fails or cannot run. Logs go to ``build/``, which is never committed. The tools behind each
+step, and their versions, are listed in tools/README.rst.
+
+Targets
+-------
+
+================  ============================================================================
+Target            What it does
+================  ============================================================================
+``make ci``       ``lint``, ``test`` and ``elab``, as continuous integration runs them
+``make lint``     Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``
+``make test``     every ``sim`` and ``c`` test of the test list
+``make elab``     the synthesis design check on every top: no latch, combinational loop,
+                  undriven or multiply driven net
+``make synth``    synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
+                  slack, cell count and worst paths
+``make model``    builds the C reference model
+``make formal``   every ``formal`` test of the test list
+``make coverage`` the ``sim`` tests in Verilator with line, branch and user coverage, merged,
+                  at least 90% of RTL lines and branches
+``make mutants``  the mutants of the units in ``dv/mutants/enabled.list``
+``make versions`` prints the version of every tool
+``make clean``    removes ``build/``
+================  ============================================================================
+
+``make ci`` runs all three of its targets even when one fails, so that you see every failure at
+once. ``JOBS`` sets how many tests run at a time (all cores by default). ``RTL_DIR`` points the
+lint and design check at another folder, which you can use to try the flow on a scratch design.
+
+File lists
+----------
+
+Each shipped top has one file list ``rtl/TOP.f``, named after its top module. It holds one source
+a line and ``+incdir+rtl``. Paths are written from the repository root. A list whose paths are
+relative to its own folder also works, because the build tells the two kinds apart by whether its
+first source exists from the root. Testbench lists in ``dv/`` follow the same rule.
+
+Lint waivers go in ``rtl/lint/verilator.vlt``. Every waiver must have a comment above it that gives
+its reason.
+
+Tests
+-----
+
+``dv/tests/tests.list`` holds one test a line: its name, its kind and its arguments. Blank lines
+and text after ``#`` are ignored.
+
+==========  ========================================================================================
+Kind        Arguments
+==========  ========================================================================================
+``sim``     one testbench file list ``.f``, then any DPI-C sources (``.c``) or model libraries
+            (``.a``), then options: ``top=`` (default the list's name), ``seed=`` (default 1),
+            ``random_init=MODULE`` (start that module from random register values),
+            ``engines=simulator,verilator`` (default the simulator alone), ``timeout=`` in seconds,
+            and plusargs such as ``+jobs=40``
+``c``       a command, run from the repository root, that exits 0 when its self-test passes
+``formal``  an ``.sby`` file and, if needed, a task name
+==========  ========================================================================================
+
+For example::
+
+    model_selftest      c       make -C dv/model selftest
+    pe_random           sim     dv/tb/rds_pe_tb.f dv/model/build/librds_model.a seed=7 random_init=rds_pe
+
+A library named as ``DIR/build/NAME.a`` is built first with ``make -C DIR``. Each test gets its own
+folder ``build/tests/NAME`` with its log. A failing test prints the end of its log. The default
+wall-clock limit is 900 s, and a test that reaches it fails. The run ends with the line
+``N passed, N failed``.
+
+A test that fails for a known reason is listed in ``dv/tests/known_issues.list`` with that reason.
+It still runs and is reported as ``XFAIL``, but it does not fail the suite. A listed test that
+passes is reported as ``XPASS``, and you should then take it off the list.
+
+To run some tests alone::
+
+    python3 dv/run_tests.py --only pe_random model_selftest
+
+Coverage
+--------
+
+``make coverage`` builds every ``sim`` test in Verilator with line, branch and user coverage and
+merges the results into ``build/coverage/merged.dat`` and ``merged.info``. Only RTL counts:
+testbench and checker files under ``dv/`` are left out. The target fails when line or branch
+coverage is below 90% (``COVERAGE_MIN``). Per-line counts are written to
+``build/coverage/annotated``. Exclusions go in ``dv/tests/coverage.vlt`` as ``coverage_off`` lines,
+each with a comment that gives its reason.
+
+Mutants
+-------
+
+The mutants are deliberate one-line faults in copies of the RTL. They show whether the tests catch
+real bugs. ``dv/mutants/mutants.tsv`` holds one row each: id, file, line, old text, new text,
+catching test, unit and class (control or datapath).
+
+To draw the rows for a unit, run::
+
+    dv/mutants/draw.sh --unit rds_qmgr --test qmgr_directed "rtl/rds_qmgr.v" 6
+
+It draws the lines with ``shuf`` from the unit's statements, half from control logic and half
+from the datapath. The random source is ``dv/mutants/random_source.bin``, so the same files give
+the same draw. Each line gets one fault from a fixed list of operators: ``==`` and ``!=`` swapped,
+``<`` and ``<=`` or ``>`` and ``>=`` swapped, ``+`` and ``-`` swapped, ``&`` and ``|`` or ``&&`` and
+``||`` swapped, a condition inverted, a constant ``1'b0`` or ``1'b1`` flipped, a zero reset value
+stuck at one, or a term of a sum dropped. Rows are only ever added. Commit the table before the
+first run.
+
+``dv/mutants/run.sh`` copies the tree to ``build/mutants/ID``, applies the fault there and runs the
+named test on the copy. The test failing, its watchdog included, kills the mutant. A copy that does
+not build, and a test that runs out of wall-clock time, count as failures of the mutant run, not as
+kills. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enabled.list``. A
+survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
+and reason.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages it needs that are missing, prints the tool versions,
+runs ``make ci`` and ends with ``N passed, N failed`` over every check. It needs no input and no
+home folder of its own. It exits non-zero when any check fails.

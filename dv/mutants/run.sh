@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# Mutant run
+set -uo pipefail
+
+here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/mutants.tsv
+waivers=$here/waived.list
+enabled=""
+jobs=$(nproc)
+timeout=900
+ids=()
+
+while [[ $# -gt 0 ]]; do
+  case $1 in
+    --enabled) enabled=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --timeout) timeout=$2; shift 2 ;;
+    --one) one=$2; shift 2 ;;
+    -*) echo "usage: run.sh [--enabled FILE] [--jobs N] [--timeout SECONDS] [ID ...]" >&2; exit 2 ;;
+    *) ids+=("$1"); shift ;;
+  esac
+done
+cd "$root"
+work_root=$root/build/mutants
+
+# Run one mutant and write its verdict
+run_one() {
+  local id=$1 file line old new test_name unit class
+  IFS=$'\t' read -r _ file line old new test_name unit class < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  local work=$work_root/$id
+  local verdict_file=$work_root/$id.verdict
+  rm -rf "$work"
+  mkdir -p "$work"
+
+  # Copy the tree without build output
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work" -xf -
+
+  # Apply the fault, finding the line again if it has moved
+  local target=$line
+  if [[ $(awk -v n="$line" 'NR == n { gsub(/^[ \t]+|[ \t]+$/, ""); print }' "$work/$file") != "$old" ]]; then
+    target=$(OLD=$old awk '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) } text == ENVIRON["OLD"] { print NR }' \
+      "$work/$file")
+    if [[ $(printf '%s\n' "$target" | grep -c .) -ne 1 ]]; then
+      echo "gone" > "$verdict_file"
+      echo "FAIL  mutant-$id  (line $file:$line is gone)"
+      return
+    fi
+  fi
+  NEW=$new awk -v n="$target" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$work/$file" > "$work/$file.mutant" && mv "$work/$file.mutant" "$work/$file"
+
+  # Run the catching test on the copy
+  # Only a failing test kills the mutant. A copy that does not build, or a test
+  # that runs out of wall-clock time, is no kill.
+  if [[ $test_name == "-" ]]; then
+    echo "notest" > "$verdict_file"
+    echo "FAIL  mutant-$id  (no catching test named)"
+    return
+  fi
+  (cd "$work" && python3 dv/run_tests.py --only "$test_name" --kinds sim,c,formal --known /dev/null \
+    --jobs 1 --timeout "$timeout" --build "$work/build/tests" --results "$work/results.tsv") \
+    > "$work/mutant.log" 2>&1
+  local verdict
+  verdict=$(awk -F '\t' '{ print $2 }' "$work/results.tsv" 2> /dev/null)
+  case $verdict in
+    fail) echo "killed" > "$verdict_file"; echo "PASS  mutant-$id  (killed by $test_name)" ;;
+    pass)
+      if [[ -f $waivers ]] && grep -q -E "^$id[[:space:]]" "$waivers"; then
+        echo "waived" > "$verdict_file"; echo "PASS  mutant-$id  (survived $test_name, waived)"
+      else
+        echo "survived" > "$verdict_file"; echo "FAIL  mutant-$id  (survived $test_name, $unit $class, $file:$target)"
+      fi ;;
+    timeout) echo "timeout" > "$verdict_file"; echo "FAIL  mutant-$id  ($test_name ran out of time)" ;;
+    *) echo "nobuild" > "$verdict_file"; echo "FAIL  mutant-$id  (does not build, log $work/mutant.log)" ;;
+  esac
+}
+
+if [[ -n ${one:-} ]]; then
+  run_one "$one"
+  exit 0
+fi
+
+# Select the rows
+mapfile -t rows < <(awk -F '\t' -v enabled="$enabled" -v wanted="${ids[*]}" '
+  BEGIN {
+    split(wanted, list, " ")
+    for (i in list) chosen[list[i]] = 1
+    if (enabled != "") {
+      while ((getline line < enabled) > 0) {
+        sub(/#.*/, "", line)
+        gsub(/[ \t]/, "", line)
+        if (line != "") units[line] = 1
+      }
+    }
+  }
+  $1 ~ /^m[0-9]+$/ && (($1 in chosen) || (wanted == "" && ($7 in units))) { print $1 }
+' "$table")
+echo "running ${#rows[@]} mutants on $jobs workers"
+mkdir -p "$work_root"
+
+# Run them
+if [[ ${#rows[@]} -gt 0 ]]; then
+  printf '%s\n' "${rows[@]}" | xargs -P "$jobs" -I '{}' "$here/run.sh" --timeout "$timeout" --one '{}'
+fi
+
+# Sum up
+killed=0
+failed=0
+for id in "${rows[@]}"; do
+  case $(cat "$work_root/$id.verdict" 2> /dev/null) in
+    killed|waived) killed=$((killed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
+echo "$killed passed, $failed failed"
+[[ $failed -eq 0 ]]

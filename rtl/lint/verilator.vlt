@@ -1,0 +1,5 @@
+// Lint waivers
+//
+// Every waiver has a comment above it that gives its reason.
+
+`verilator_config
