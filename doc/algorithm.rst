@@ -71,7 +71,9 @@ Row 0 and column 0 hold fixed values that depend on the mode.
      - minus infinity
 
 A boundary cell takes part only while it lies inside the band, like any other
-cell. Outside the band it is minus infinity.
+cell. Outside the band it is minus infinity. The boundary cells on
+anti-diagonals -1 and -2, ``(0, 1)``, ``(1, 0)`` and ``(0, 0)``, use the band of
+anti-diagonal 0, which holds rows 0 and 1 for every width.
 
 The band
 --------

@@ -372,4 +372,30 @@
 `define RDS_AXI_RESP_SLVERR 2'b10
 `define RDS_AXI_RESP_DECERR 2'b11
 
+// Job context
+// CAUSE is set at the pick for a descriptor that came back with a read error,
+// and later by whichever unit traps the job. HELD is set once the job has
+// acquired its parameter set, so the completion knows whether to release it.
+`define RDS_CTX_QUEUE 3:0
+`define RDS_CTX_SEQ 19:4
+`define RDS_CTX_DIDX 35:20
+`define RDS_CTX_SET 38:36
+`define RDS_CTX_TB_EN 39
+`define RDS_CTX_RBUF_ADDR 103:40
+`define RDS_CTX_RBUF_SIZE 135:104
+`define RDS_CTX_TAG 151:136
+`define RDS_CTX_CAUSE 155:152
+`define RDS_CTX_HELD 156
+`define RDS_CTX_W 157
+
+// Dispatch answer
+`define RDS_DISP_W 2
+`define RDS_DISP_DISPATCHED 2'd0
+`define RDS_DISP_TRAP 2'd1
+`define RDS_DISP_PARKED 2'd2
+
+// Descriptor fetch
+`define RDS_DESC_BYTES 16'd64
+`define RDS_DESC_BEATS 4
+
 `endif
