@@ -1,0 +1,154 @@
+// Maximum unit checker
+
+`include "rds_defs.vh"
+
+module rds_maxz_chk (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   job_start_i,
+    input logic                   ads_valid_i,
+    input logic [ `RDS_ADS_W-1:0] ads_i,
+    input logic                   term_o,
+    input logic [`RDS_DIAG_W-1:0] term_d_o,
+    input logic [`RDS_TERM_W-1:0] term_reason_o,
+    input logic [`RDS_DIAG_W-1:0] commit_d_o,
+    input logic                   commit_ok_o,
+    input logic                   res_valid_o,
+    input logic                   res_ready_i,
+    input logic [ `RDS_RES_W-1:0] res_o,
+    input logic                   activate,
+    input logic                   terminate,
+    input logic                   fin_valid_reg,
+    input logic                   fin_move,
+    input logic [            2:0] write_ptr_reg,
+    input logic [            2:0] context_ptr_reg
+);
+
+  localparam int SLOT_COUNT = 4;
+
+  // Track the summary stream
+  logic                   seen_reg;
+  logic                   last_epoch_reg;
+  logic [`RDS_DIAG_W-1:0] last_d_reg;
+  wire  [`RDS_DIAG_W-1:0] ads_d = ads_i[`RDS_ADS_D];
+  wire                    ads_epoch = ads_i[`RDS_ADS_EPOCH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reg       <= 1'b0;
+      last_epoch_reg <= 1'b0;
+      last_d_reg     <= '0;
+    end else if (ads_valid_i) begin
+      seen_reg       <= 1'b1;
+      last_epoch_reg <= ads_epoch;
+      last_d_reg     <= ads_d;
+    end
+  end
+
+  // Track the job in the commit stage
+  logic                   ended_reg;
+  logic [`RDS_DIAG_W-1:0] ended_d_reg;
+  logic                   activated_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      activated_reg <= 1'b0;
+      ended_reg     <= 1'b0;
+      ended_d_reg   <= '0;
+    end else begin
+      activated_reg <= activate;
+      if (term_o) begin
+        ended_reg   <= 1'b1;
+        ended_d_reg <= term_d_o;
+      end else if (activated_reg) begin
+        ended_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Summaries arrive in anti-diagonal order
+  a_ads_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ads_valid_i && !seen_reg |-> ads_d == '0)
+  else $error("rds_maxz: first summary after reset is anti-diagonal %0d", ads_d);
+
+  a_ads_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ads_valid_i && seen_reg |->
+      (ads_d == '0) || (ads_epoch == last_epoch_reg && ads_d == last_d_reg + 1'b1))
+  else $error("rds_maxz: summary %0d follows %0d out of order", ads_d, last_d_reg);
+
+  // At most one termination per job
+  a_one_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    term_o |-> !ended_reg || activated_reg)
+  else $error("rds_maxz: second termination for one job");
+
+  // Commit point moves forward and stops at termination
+  a_commit_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_ok_o && $past(commit_ok_o) && !activated_reg |-> commit_d_o >= $past(commit_d_o))
+  else $error("rds_maxz: commit point moved back to %0d", commit_d_o);
+
+  a_commit_at_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    term_o |-> commit_ok_o && commit_d_o == term_d_o)
+  else $error("rds_maxz: commit point %0d differs from termination %0d", commit_d_o, term_d_o);
+
+  a_commit_after_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ended_reg && !activated_reg && commit_ok_o |-> commit_d_o == ended_d_reg)
+  else $error("rds_maxz: commit point %0d passed termination %0d", commit_d_o, ended_d_reg);
+
+  // Result handshake
+  a_start_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start_i |-> !res_valid_o || res_ready_i)
+  else $error("rds_maxz: job started while a result waits");
+
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_o))
+  else $error("rds_maxz: result changed while waiting");
+
+  a_result_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    term_o && (!res_valid_o || res_ready_i) |=>
+      res_valid_o && res_o[`RDS_RES_LAST_D] == $past(term_d_o) &&
+      res_o[`RDS_RES_TERM] == $past(term_reason_o))
+  else $error("rds_maxz: result not presented the cycle after termination");
+
+  // Buffers never overflow
+  a_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start_i |-> 3'(write_ptr_reg - context_ptr_reg) != 3'(SLOT_COUNT))
+  else $error("rds_maxz: job started with every job slot in use");
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    terminate |-> !fin_valid_reg || fin_move)
+  else $error("rds_maxz: job ended while two results wait");
+
+endmodule
+
+bind rds_maxz rds_maxz_chk u_rds_maxz_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start_i    (job_start_i),
+    .ads_valid_i    (ads_valid_i),
+    .ads_i          (ads_i),
+    .term_o         (term_o),
+    .term_d_o       (term_d_o),
+    .term_reason_o  (term_reason_o),
+    .commit_d_o     (commit_d_o),
+    .commit_ok_o    (commit_ok_o),
+    .res_valid_o    (res_valid_o),
+    .res_ready_i    (res_ready_i),
+    .res_o          (res_o),
+    .activate       (activate),
+    .terminate      (terminate),
+    .fin_valid_reg  (fin_valid_reg),
+    .fin_move       (fin_move),
+    .write_ptr_reg  (write_ptr_reg),
+    .context_ptr_reg(context_ptr_reg)
+);

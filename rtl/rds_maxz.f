@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/rds_maxz.v
