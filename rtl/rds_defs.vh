@@ -394,6 +394,9 @@
 `define RDS_DISP_TRAP 2'd1
 `define RDS_DISP_PARKED 2'd2
 
+// Ring base address bits 63:6
+`define RDS_QBASE_W 58
+
 // Descriptor fetch
 `define RDS_DESC_BYTES 16'd64
 `define RDS_DESC_BEATS 4

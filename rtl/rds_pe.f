@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/rds_pe.v
