@@ -1,0 +1,206 @@
+// Feeder checker
+
+`include "rds_defs.vh"
+
+module rds_feeder_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pick_valid_i,
+    input logic                       pick_ready_o,
+    input logic                       disp_valid_o,
+    input logic [    `RDS_DISP_W-1:0] disp_status_o,
+    input logic [   `RDS_CAUSE_W-1:0] disp_cause_o,
+    input logic                       acq_valid_o,
+    input logic                       acq_grant_i,
+    input logic                       qreq_valid_o,
+    input logic                       qreq_ready_i,
+    input logic [`RDS_AXI_ADDR_W-1:0] qreq_addr_o,
+    input logic [               15:0] qreq_len_o,
+    input logic                       treq_valid_o,
+    input logic                       treq_ready_i,
+    input logic [`RDS_AXI_ADDR_W-1:0] treq_addr_o,
+    input logic [               15:0] treq_len_o,
+    input logic                       job_valid_o,
+    input logic                       job_ready_i,
+    input logic [     `RDS_JOB_W-1:0] job_o,
+    input logic                       q_valid_o,
+    input logic                       q_ready_i,
+    input logic [     `RDS_SYM_W-1:0] q_sym_o,
+    input logic [`RDS_PROF_ROW_W-1:0] q_prow_o,
+    input logic                       t_valid_o,
+    input logic                       t_ready_i,
+    input logic [     `RDS_SYM_W-1:0] t_sym_o,
+    input logic                       res_valid_i,
+    input logic                       cmp_valid_o,
+    input logic                       cmp_ready_i,
+    input logic [     `RDS_RES_W-1:0] cmp_res_o,
+    input logic [     `RDS_CTX_W-1:0] cmp_ctx_o,
+    input logic [                1:0] group_band,
+    input logic [                2:0] cf_count_reg
+);
+
+  localparam int DISPATCH_CYCLES = 64;
+
+  // One answer for each pick
+  logic pick_open_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_open_reg <= 1'b0;
+    end else if (pick_valid_i && pick_ready_o) begin
+      pick_open_reg <= 1'b1;
+    end else if (disp_valid_o) begin
+      pick_open_reg <= 1'b0;
+    end
+  end
+
+  a_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_open_reg |-> !pick_ready_o)
+  else $error("rds_feeder: second pick taken before the first was answered");
+
+  a_disp_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid_o |-> pick_open_reg)
+  else $error("rds_feeder: dispatch answer without a pick");
+
+  a_disp_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_valid_o && disp_status_o == `RDS_DISP_TRAP |->
+      disp_cause_o == `RDS_CAUSE_DESC || disp_cause_o == `RDS_CAUSE_SET || disp_cause_o == `RDS_CAUSE_AXI_READ)
+  else $error("rds_feeder: dispatch trap with cause %0d", disp_cause_o);
+
+  a_acquire_open :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_valid_o |-> pick_open_reg)
+  else $error("rds_feeder: acquire without a pick");
+
+  a_grant_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_valid_o && acq_grant_i |=> disp_valid_o && disp_status_o == `RDS_DISP_DISPATCHED)
+  else $error("rds_feeder: granted set not answered as dispatched");
+
+  // Requests and streams hold until taken
+  a_qreq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qreq_valid_o && !qreq_ready_i |=> qreq_valid_o && $stable(
+      qreq_addr_o
+  ) && $stable(
+      qreq_len_o
+  ))
+  else $error("rds_feeder: query request changed before it was taken");
+
+  a_treq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    treq_valid_o && !treq_ready_i |=> treq_valid_o && $stable(
+      treq_addr_o
+  ) && $stable(
+      treq_len_o
+  ))
+  else $error("rds_feeder: target request changed before it was taken");
+
+  a_qreq_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qreq_valid_o |-> qreq_addr_o[3:0] == 4'd0 && qreq_len_o[3:0] == 4'd0 && qreq_len_o != 16'd0 &&
+      9'(qreq_addr_o[7:0]) + 9'(qreq_len_o) <= 9'd256)
+  else $error("rds_feeder: query request crosses a 256-byte block");
+
+  a_treq_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    treq_valid_o |-> treq_addr_o[3:0] == 4'd0 && treq_len_o[3:0] == 4'd0 && treq_len_o != 16'd0 &&
+      9'(treq_addr_o[7:0]) + 9'(treq_len_o) <= 9'd256)
+  else $error("rds_feeder: target request crosses a 256-byte block");
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+      job_o
+  ))
+  else $error("rds_feeder: job changed before the core took it");
+
+  a_q_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q_valid_o && !q_ready_i |=> q_valid_o && $stable(
+      q_sym_o
+  ) && $stable(
+      q_prow_o
+  ))
+  else $error("rds_feeder: query residue changed before the core took it");
+
+  a_t_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t_valid_o && !t_ready_i |=> t_valid_o && $stable(
+      t_sym_o
+  ))
+  else $error("rds_feeder: target residue changed before the core took it");
+
+  a_cmp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid_o && !cmp_ready_i |=> cmp_valid_o && $stable(
+      cmp_res_o
+  ) && $stable(
+      cmp_ctx_o
+  ))
+  else $error("rds_feeder: completion changed before it was taken");
+
+  // Jobs fit their group and results meet a started job
+  a_job_band :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid_o |-> job_o[`RDS_JOB_BAND] == group_band)
+  else
+    $error(
+        "rds_feeder: job of band %0d offered to a group of band %0d",
+        job_o[`RDS_JOB_BAND],
+        group_band
+    );
+
+  a_result_context :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid_i |-> cf_count_reg != 3'd0)
+  else $error("rds_feeder: result with no started job");
+
+  a_trap_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid_o && cmp_res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP && !cmp_ctx_o[`RDS_CTX_HELD] |->
+      cmp_ctx_o[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE)
+  else $error("rds_feeder: dispatch trap completion without a cause");
+
+  // A pick is answered soon, unless it waits for a busy set
+  a_disp_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_i && pick_ready_o |-> ##[1:DISPATCH_CYCLES] (disp_valid_o || acq_valid_o))
+  else $error("rds_feeder: pick not answered");
+
+endmodule
+
+bind rds_feeder rds_feeder_chk u_rds_feeder_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pick_valid_i (pick_valid_i),
+    .pick_ready_o (pick_ready_o),
+    .disp_valid_o (disp_valid_o),
+    .disp_status_o(disp_status_o),
+    .disp_cause_o (disp_cause_o),
+    .acq_valid_o  (acq_valid_o),
+    .acq_grant_i  (acq_grant_i),
+    .qreq_valid_o (qreq_valid_o),
+    .qreq_ready_i (qreq_ready_i),
+    .qreq_addr_o  (qreq_addr_o),
+    .qreq_len_o   (qreq_len_o),
+    .treq_valid_o (treq_valid_o),
+    .treq_ready_i (treq_ready_i),
+    .treq_addr_o  (treq_addr_o),
+    .treq_len_o   (treq_len_o),
+    .job_valid_o  (job_valid_o),
+    .job_ready_i  (job_ready_i),
+    .job_o        (job_o),
+    .q_valid_o    (q_valid_o),
+    .q_ready_i    (q_ready_i),
+    .q_sym_o      (q_sym_o),
+    .q_prow_o     (q_prow_o),
+    .t_valid_o    (t_valid_o),
+    .t_ready_i    (t_ready_i),
+    .t_sym_o      (t_sym_o),
+    .res_valid_i  (res_valid_i),
+    .cmp_valid_o  (cmp_valid_o),
+    .cmp_ready_i  (cmp_ready_i),
+    .cmp_res_o    (cmp_res_o),
+    .cmp_ctx_o    (cmp_ctx_o),
+    .group_band   (group_band),
+    .cf_count_reg (cf_count_reg)
+);

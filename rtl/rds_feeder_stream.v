@@ -1,0 +1,496 @@
+// Feeder sequence stream
+
+`include "rds_defs.vh"
+
+module rds_feeder_stream #(
+    parameter BEAT_ADDR_W = `RDS_AXI_ADDR_W - 4,
+    parameter BEATS_W     = 11
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Slot set-up at dispatch
+    input wire                    load_i,
+    input wire                    load_slot_i,
+    input wire [ BEAT_ADDR_W-1:0] load_beat_addr_i,
+    input wire [     BEATS_W-1:0] load_beats_i,
+    input wire [             3:0] load_lane_i,
+    input wire [             1:0] load_sub_i,
+    input wire [`RDS_COORD_W-1:0] load_inwin_i,
+    input wire [`RDS_COORD_W-1:0] load_len_i,
+    input wire                    load_alpha_i,
+
+    // Sequence reads
+    output wire                       req_valid_o,
+    input  wire                       req_ready_i,
+    output wire [`RDS_AXI_ADDR_W-1:0] req_addr_o,
+    output wire [               15:0] req_len_o,
+    input  wire                       rsp_valid_i,
+    output wire                       rsp_ready_o,
+    input  wire [`RDS_AXI_DATA_W-1:0] rsp_data_i,
+    input  wire                       rsp_err_i,
+    input  wire                       rsp_last_i,
+
+    // Residues, one a cycle while room_i is high
+    input  wire                  room_i,
+    output wire                  sym_valid_o,
+    output wire [`RDS_SYM_W-1:0] sym_o,
+    output wire                  sym_slot_o,
+    output wire                  done_o,
+    output wire                  done_slot_o,
+
+    // First residue of a job outside its window or from a failed beat
+    output wire                    mark_valid_o,
+    output wire [`RDS_CAUSE_W-1:0] mark_cause_o,
+    output wire [`RDS_COORD_W-1:0] mark_index_o
+);
+
+  localparam SLOTS = 2;
+  localparam LOW_W = 12;
+  localparam HIGH_W = BEAT_ADDR_W - 4 - LOW_W;
+  localparam PTR_W = 5;
+  localparam COUNT_W = 6;
+  localparam BUF_W = `RDS_AXI_DATA_W + 1;
+  localparam TAGS = 8;
+  localparam TAG_PTR_W = 3;
+  localparam TAG_COUNT_W = 4;
+  localparam [COUNT_W-1:0] HALF_BEATS = 6'd32;
+  localparam [BEATS_W-1:0] CHUNK_BEATS = 11'd16;
+  localparam [TAG_COUNT_W-1:0] TAGS_FULL = TAGS;
+
+  integer s;
+
+  // Slot state
+  reg [SLOTS-1:0] loaded_reg;
+  reg [SLOTS-1:0] loaded_next;
+  reg [SLOTS-1:0] alpha_reg;
+  reg [SLOTS-1:0] alpha_next;
+  reg [SLOTS*BEAT_ADDR_W-1:0] req_addr_reg;
+  reg [SLOTS*BEAT_ADDR_W-1:0] req_addr_next;
+  reg [SLOTS*HIGH_W-1:0] high_plus_reg;
+  reg [SLOTS*HIGH_W-1:0] high_plus_next;
+  reg [SLOTS-1:0] settle_reg;
+  reg [SLOTS-1:0] settle_next;
+  reg [SLOTS*BEATS_W-1:0] req_left_reg;
+  reg [SLOTS*BEATS_W-1:0] req_left_next;
+  reg [SLOTS*BEATS_W-1:0] read_left_reg;
+  reg [SLOTS*BEATS_W-1:0] read_left_next;
+  reg [SLOTS*COUNT_W-1:0] held_reg;
+  reg [SLOTS*COUNT_W-1:0] held_next;
+  reg [SLOTS*COUNT_W-1:0] avail_reg;
+  reg [SLOTS*COUNT_W-1:0] avail_next;
+  reg [SLOTS*PTR_W-1:0] wptr_reg;
+  reg [SLOTS*PTR_W-1:0] wptr_next;
+  reg [SLOTS*PTR_W-1:0] rptr_reg;
+  reg [SLOTS*PTR_W-1:0] rptr_next;
+  reg [SLOTS*4-1:0] lane0_reg;
+  reg [SLOTS*4-1:0] lane0_next;
+  reg [SLOTS*2-1:0] sub0_reg;
+  reg [SLOTS*2-1:0] sub0_next;
+  reg [SLOTS*`RDS_COORD_W-1:0] inwin_reg;
+  reg [SLOTS*`RDS_COORD_W-1:0] inwin_next;
+  reg [SLOTS*`RDS_COORD_W-1:0] len_reg;
+  reg [SLOTS*`RDS_COORD_W-1:0] len_next;
+
+  // Request register and the slot of each request in flight
+  reg req_valid_reg;
+  reg req_valid_next;
+  reg [BEAT_ADDR_W-1:0] req_beat_reg;
+  reg [BEAT_ADDR_W-1:0] req_beat_next;
+  reg [4:0] req_beats_reg;
+  reg [4:0] req_beats_next;
+  reg [TAGS-1:0] tag_reg;
+  reg [TAGS-1:0] tag_next;
+  reg [TAG_PTR_W-1:0] tag_head_reg;
+  reg [TAG_PTR_W-1:0] tag_head_next;
+  reg [TAG_PTR_W-1:0] tag_tail_reg;
+  reg [TAG_PTR_W-1:0] tag_tail_next;
+  reg [TAG_COUNT_W-1:0] tag_count_reg;
+  reg [TAG_COUNT_W-1:0] tag_count_next;
+
+  // Unpacker
+  reg unpack_slot_reg;
+  reg unpack_slot_next;
+  reg active_reg;
+  reg active_next;
+  reg [`RDS_COORD_W-1:0] produced_reg;
+  reg [`RDS_COORD_W-1:0] produced_next;
+  reg [`RDS_COORD_W-1:0] win_left_reg;
+  reg [`RDS_COORD_W-1:0] win_left_next;
+  reg [3:0] lane_reg;
+  reg [3:0] lane_next;
+  reg [1:0] sub_reg;
+  reg [1:0] sub_next;
+  reg beat_valid_reg;
+  reg beat_valid_next;
+  reg [BUF_W-1:0] beat_reg;
+  reg [BUF_W-1:0] beat_next;
+  reg read_pending_reg;
+  reg read_pending_next;
+  reg marked_reg;
+  reg marked_next;
+
+  // Buffer ports
+  reg buf_we;
+  reg [PTR_W:0] buf_waddr;
+  reg buf_re;
+  reg [PTR_W:0] buf_raddr;
+  wire [BUF_W-1:0] buf_rdata;
+
+  // Work signals
+  reg [SLOTS-1:0] can_request;
+  reg [SLOTS*BEATS_W-1:0] chunk;
+  reg [BEATS_W-1:0] chunk_slot;
+  reg [BEATS_W-1:0] to_boundary;
+  reg req_load;
+  reg req_slot;
+  reg write_slot;
+  reg [BEAT_ADDR_W-1:0] slot_addr;
+  reg [LOW_W-1:0] slot_low;
+  reg [BEATS_W-1:0] slot_left;
+  reg [COUNT_W-1:0] slot_held;
+  reg [COUNT_W-1:0] slot_count;
+  reg [PTR_W-1:0] slot_ptr;
+  reg [BUF_W-1:0] cur_beat;
+  reg cur_valid;
+  reg produce;
+  reg from_window;
+  reg beat_end;
+  reg fetch;
+  reg [7:0] cur_byte;
+  reg [`RDS_SYM_W-1:0] sym;
+  reg done;
+  reg mark;
+  reg [`RDS_CAUSE_W-1:0] cause;
+
+  always @(*) begin
+    loaded_next = loaded_reg;
+    alpha_next = alpha_reg;
+    req_addr_next = req_addr_reg;
+    settle_next = {SLOTS{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      high_plus_next[s*HIGH_W+:HIGH_W] = req_addr_reg[s*BEAT_ADDR_W+4+LOW_W+:HIGH_W] + 1'b1;
+    end
+    req_left_next = req_left_reg;
+    read_left_next = read_left_reg;
+    held_next = held_reg;
+    avail_next = avail_reg;
+    wptr_next = wptr_reg;
+    rptr_next = rptr_reg;
+    lane0_next = lane0_reg;
+    sub0_next = sub0_reg;
+    inwin_next = inwin_reg;
+    len_next = len_reg;
+    req_valid_next = req_valid_reg;
+    req_beat_next = req_beat_reg;
+    req_beats_next = req_beats_reg;
+    tag_next = tag_reg;
+    tag_head_next = tag_head_reg;
+    tag_tail_next = tag_tail_reg;
+    tag_count_next = tag_count_reg;
+    unpack_slot_next = unpack_slot_reg;
+    active_next = active_reg;
+    produced_next = produced_reg;
+    win_left_next = win_left_reg;
+    lane_next = lane_reg;
+    sub_next = sub_reg;
+    beat_valid_next = beat_valid_reg;
+    beat_next = beat_reg;
+    read_pending_next = 1'b0;
+    marked_next = marked_reg;
+    buf_we = 1'b0;
+    buf_waddr = {(PTR_W + 1) {1'b0}};
+    buf_re = 1'b0;
+    buf_raddr = {(PTR_W + 1) {1'b0}};
+    can_request = {SLOTS{1'b0}};
+    chunk = {(SLOTS * BEATS_W) {1'b0}};
+    req_load = 1'b0;
+    req_slot = 1'b0;
+    produce = 1'b0;
+    beat_end = 1'b0;
+    fetch = 1'b0;
+    done = 1'b0;
+    mark = 1'b0;
+    cause = `RDS_CAUSE_NONE;
+    sym = {`RDS_SYM_W{1'b0}};
+    slot_ptr = {PTR_W{1'b0}};
+    slot_count = {COUNT_W{1'b0}};
+    slot_addr = {BEAT_ADDR_W{1'b0}};
+    slot_low = {LOW_W{1'b0}};
+    slot_left = {BEATS_W{1'b0}};
+    slot_held = {COUNT_W{1'b0}};
+    chunk_slot = {BEATS_W{1'b0}};
+    to_boundary = {BEATS_W{1'b0}};
+    write_slot = 1'b0;
+    cur_valid = 1'b0;
+    cur_beat = {BUF_W{1'b0}};
+    cur_byte = 8'd0;
+    from_window = 1'b0;
+
+    // Set up a slot
+    if (load_i) begin
+      loaded_next[load_slot_i] = 1'b1;
+      alpha_next[load_slot_i] = load_alpha_i;
+      req_addr_next[load_slot_i*BEAT_ADDR_W+:BEAT_ADDR_W] = load_beat_addr_i;
+      settle_next[load_slot_i] = 1'b1;
+      req_left_next[load_slot_i*BEATS_W+:BEATS_W] = load_beats_i;
+      read_left_next[load_slot_i*BEATS_W+:BEATS_W] = load_beats_i;
+      lane0_next[load_slot_i*4+:4] = load_lane_i;
+      sub0_next[load_slot_i*2+:2] = load_sub_i;
+      inwin_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = load_inwin_i;
+      len_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = load_len_i;
+    end
+
+    // Cut requests at 256-byte boundaries and within the free half
+    // Every request but the last ends on a boundary, so the next one starts
+    // at the boundary that follows. The high address bits take a copy
+    // incremented in the cycle before, which keeps the long carry chain off
+    // the request path. A slot whose high bits have just changed waits one
+    // cycle for that copy.
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_addr = req_addr_reg[s*BEAT_ADDR_W+:BEAT_ADDR_W];
+      slot_left = req_left_reg[s*BEATS_W+:BEATS_W];
+      slot_held = held_reg[s*COUNT_W+:COUNT_W];
+      to_boundary = CHUNK_BEATS - {7'd0, slot_addr[3:0]};
+      chunk_slot = (slot_left < to_boundary) ? slot_left : to_boundary;
+      chunk[s*BEATS_W+:BEATS_W] = chunk_slot;
+      can_request[s] = loaded_reg[s] && !settle_reg[s] && (slot_left != {BEATS_W{1'b0}}) &&
+          ({5'd0, slot_held} + chunk_slot <= {5'd0, HALF_BEATS});
+    end
+
+    // Issue one request, the older job first
+    if (req_valid_reg && req_ready_i) begin
+      req_valid_next = 1'b0;
+    end
+    if ((!req_valid_reg || req_ready_i) && tag_count_reg != TAGS_FULL) begin
+      if (can_request[unpack_slot_reg]) begin
+        req_load = 1'b1;
+        req_slot = unpack_slot_reg;
+      end else if (can_request[!unpack_slot_reg]) begin
+        req_load = 1'b1;
+        req_slot = !unpack_slot_reg;
+      end
+    end
+    if (req_load) begin
+      chunk_slot = chunk[req_slot*BEATS_W+:BEATS_W];
+      slot_addr = req_addr_reg[req_slot*BEAT_ADDR_W+:BEAT_ADDR_W];
+      req_valid_next = 1'b1;
+      req_beat_next = slot_addr;
+      req_beats_next = chunk_slot[4:0];
+      req_left_next[req_slot*BEATS_W+:BEATS_W] = req_left_reg[req_slot*BEATS_W+:BEATS_W] - chunk_slot;
+      tag_next[tag_tail_reg] = req_slot;
+      tag_tail_next = tag_tail_reg + 3'd1;
+    end
+
+    // Write each returned beat into the half of its slot
+    write_slot = tag_reg[tag_head_reg];
+    if (rsp_valid_i) begin
+      slot_ptr = wptr_reg[write_slot*PTR_W+:PTR_W];
+      buf_we = 1'b1;
+      buf_waddr = {write_slot, slot_ptr};
+      wptr_next[write_slot*PTR_W+:PTR_W] = slot_ptr + 5'd1;
+      if (rsp_last_i) begin
+        tag_head_next = tag_head_reg + 3'd1;
+      end
+    end
+    tag_count_next = tag_count_reg + {3'd0, req_load} - {3'd0, rsp_valid_i && rsp_last_i};
+
+    // Start unpacking the next job
+    if (!active_reg && loaded_reg[unpack_slot_reg]) begin
+      active_next = 1'b1;
+      produced_next = {`RDS_COORD_W{1'b0}};
+      win_left_next = inwin_reg[unpack_slot_reg*`RDS_COORD_W+:`RDS_COORD_W];
+      lane_next = lane0_reg[unpack_slot_reg*4+:4];
+      sub_next = sub0_reg[unpack_slot_reg*2+:2];
+      beat_valid_next = 1'b0;
+      marked_next = 1'b0;
+    end
+
+    // Take the beat read last cycle straight from the buffer
+    cur_valid = beat_valid_reg || read_pending_reg;
+    cur_beat = read_pending_reg ? buf_rdata : beat_reg;
+    cur_byte = cur_beat[lane_reg*8+:8];
+    from_window = win_left_reg != {`RDS_COORD_W{1'b0}};
+    if (read_pending_reg) begin
+      beat_valid_next = 1'b1;
+      beat_next = buf_rdata;
+    end
+
+    // Unpack one residue
+    if (active_reg && room_i && (!from_window || cur_valid)) begin
+      produce = 1'b1;
+      produced_next = produced_reg + 16'd1;
+      if (from_window) begin
+        sym = alpha_reg[unpack_slot_reg] ? cur_byte[`RDS_SYM_W-1:0] : {3'd0, cur_byte[sub_reg*2+:2]};
+        win_left_next = win_left_reg - 16'd1;
+        if (alpha_reg[unpack_slot_reg] || sub_reg == 2'd3) begin
+          lane_next = lane_reg + 4'd1;
+          beat_end  = lane_reg == 4'd15;
+        end
+        sub_next = sub_reg + 2'd1;
+        if (beat_end || win_left_reg == 16'd1) begin
+          beat_valid_next = 1'b0;
+        end
+        if (cur_beat[`RDS_AXI_DATA_W] && !marked_reg) begin
+          mark  = 1'b1;
+          cause = `RDS_CAUSE_AXI_READ;
+        end
+      end else if (!marked_reg) begin
+        mark  = 1'b1;
+        cause = `RDS_CAUSE_WINDOW;
+      end
+      if (mark) begin
+        marked_next = 1'b1;
+      end
+      if (produced_next == len_reg[unpack_slot_reg*`RDS_COORD_W+:`RDS_COORD_W]) begin
+        done = 1'b1;
+        active_next = 1'b0;
+        loaded_next[unpack_slot_reg] = 1'b0;
+        unpack_slot_next = !unpack_slot_reg;
+      end
+    end
+
+    // Read the next beat as the current one runs out
+    slot_count = avail_reg[unpack_slot_reg*COUNT_W+:COUNT_W];
+    slot_left  = read_left_reg[unpack_slot_reg*BEATS_W+:BEATS_W];
+    if (active_reg && slot_left != {BEATS_W{1'b0}} && slot_count != {COUNT_W{1'b0}} &&
+        (!cur_valid || (produce && beat_end))) begin
+      fetch = 1'b1;
+      slot_ptr = rptr_reg[unpack_slot_reg*PTR_W+:PTR_W];
+      buf_re = 1'b1;
+      buf_raddr = {unpack_slot_reg, slot_ptr};
+      rptr_next[unpack_slot_reg*PTR_W+:PTR_W] = slot_ptr + 5'd1;
+      read_left_next[unpack_slot_reg*BEATS_W+:BEATS_W] = slot_left - 11'd1;
+      read_pending_next = 1'b1;
+    end
+
+    // Count beats held and beats waiting in each half
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_held  = held_reg[s*COUNT_W+:COUNT_W];
+      slot_count = avail_reg[s*COUNT_W+:COUNT_W];
+      if (req_load && req_slot == s[0]) begin
+        slot_held = slot_held + {1'b0, req_beats_next};
+        slot_low = req_addr_reg[s*BEAT_ADDR_W+4+:LOW_W] + 1'b1;
+        req_addr_next[s*BEAT_ADDR_W+4+:LOW_W] = slot_low;
+        req_addr_next[s*BEAT_ADDR_W+:4] = 4'd0;
+        if (slot_low == {LOW_W{1'b0}}) begin
+          req_addr_next[s*BEAT_ADDR_W+4+LOW_W+:HIGH_W] = high_plus_reg[s*HIGH_W+:HIGH_W];
+          settle_next[s] = 1'b1;
+        end
+      end
+      if (fetch && unpack_slot_reg == s[0]) begin
+        slot_held  = slot_held - 6'd1;
+        slot_count = slot_count - 6'd1;
+      end
+      if (rsp_valid_i && write_slot == s[0]) begin
+        slot_count = slot_count + 6'd1;
+      end
+      held_next[s*COUNT_W+:COUNT_W]  = slot_held;
+      avail_next[s*COUNT_W+:COUNT_W] = slot_count;
+      if (load_i && load_slot_i == s[0]) begin
+        held_next[s*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+        avail_next[s*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+        wptr_next[s*PTR_W+:PTR_W] = {PTR_W{1'b0}};
+        rptr_next[s*PTR_W+:PTR_W] = {PTR_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_reg <= {SLOTS{1'b0}};
+      settle_reg <= {SLOTS{1'b0}};
+      alpha_reg <= {SLOTS{1'b0}};
+      req_left_reg <= {(SLOTS * BEATS_W) {1'b0}};
+      read_left_reg <= {(SLOTS * BEATS_W) {1'b0}};
+      held_reg <= {(SLOTS * COUNT_W) {1'b0}};
+      avail_reg <= {(SLOTS * COUNT_W) {1'b0}};
+      wptr_reg <= {(SLOTS * PTR_W) {1'b0}};
+      rptr_reg <= {(SLOTS * PTR_W) {1'b0}};
+      lane0_reg <= {(SLOTS * 4) {1'b0}};
+      sub0_reg <= {(SLOTS * 2) {1'b0}};
+      inwin_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
+      len_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
+      req_valid_reg <= 1'b0;
+      req_beats_reg <= 5'd0;
+      tag_reg <= {TAGS{1'b0}};
+      tag_head_reg <= {TAG_PTR_W{1'b0}};
+      tag_tail_reg <= {TAG_PTR_W{1'b0}};
+      tag_count_reg <= {TAG_COUNT_W{1'b0}};
+      unpack_slot_reg <= 1'b0;
+      active_reg <= 1'b0;
+      produced_reg <= {`RDS_COORD_W{1'b0}};
+      win_left_reg <= {`RDS_COORD_W{1'b0}};
+      lane_reg <= 4'd0;
+      sub_reg <= 2'd0;
+      beat_valid_reg <= 1'b0;
+      read_pending_reg <= 1'b0;
+      marked_reg <= 1'b0;
+    end else begin
+      loaded_reg <= loaded_next;
+      settle_reg <= settle_next;
+      alpha_reg <= alpha_next;
+      req_left_reg <= req_left_next;
+      read_left_reg <= read_left_next;
+      held_reg <= held_next;
+      avail_reg <= avail_next;
+      wptr_reg <= wptr_next;
+      rptr_reg <= rptr_next;
+      lane0_reg <= lane0_next;
+      sub0_reg <= sub0_next;
+      inwin_reg <= inwin_next;
+      len_reg <= len_next;
+      req_valid_reg <= req_valid_next;
+      req_beats_reg <= req_beats_next;
+      tag_reg <= tag_next;
+      tag_head_reg <= tag_head_next;
+      tag_tail_reg <= tag_tail_next;
+      tag_count_reg <= tag_count_next;
+      unpack_slot_reg <= unpack_slot_next;
+      active_reg <= active_next;
+      produced_reg <= produced_next;
+      win_left_reg <= win_left_next;
+      lane_reg <= lane_next;
+      sub_reg <= sub_next;
+      beat_valid_reg <= beat_valid_next;
+      read_pending_reg <= read_pending_next;
+      marked_reg <= marked_next;
+    end
+  end
+
+  // Addresses and data need no reset
+  always @(posedge clk) begin
+    req_addr_reg <= req_addr_next;
+    high_plus_reg <= high_plus_next;
+    req_beat_reg <= req_beat_next;
+    beat_reg <= beat_next;
+  end
+
+  // Stream buffer, one half of 32 beats a slot
+  rds_ram_1r1w #(
+      .WIDTH(BUF_W),
+      .DEPTH(SLOTS * 32)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (buf_we),
+      .waddr(buf_waddr),
+      .wdata({rsp_err_i, rsp_data_i}),
+      .re   (buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata)
+  );
+
+  assign req_valid_o = req_valid_reg;
+  assign req_addr_o = {req_beat_reg, 4'd0};
+  assign req_len_o = {7'd0, req_beats_reg, 4'd0};
+  assign rsp_ready_o = 1'b1;
+  assign sym_valid_o = produce;
+  assign sym_o = sym;
+  assign sym_slot_o = unpack_slot_reg;
+  assign done_o = done;
+  assign done_slot_o = unpack_slot_reg;
+  assign mark_valid_o = mark;
+  assign mark_cause_o = cause;
+  assign mark_index_o = produced_next;
+
+endmodule
