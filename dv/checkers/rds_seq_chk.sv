@@ -1,0 +1,156 @@
+// Group sequencer checker
+
+`include "rds_defs.vh"
+`include "rds_core_defs.vh"
+
+module rds_seq_chk (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        lead_i,
+    input logic [                 1:0] band_i,
+    input logic                        job_valid_i,
+    input logic                        job_ready_o,
+    input logic [      `RDS_JOB_W-1:0] job_i,
+    input logic                        q_valid_i,
+    input logic                        q_ready_o,
+    input logic [ `RDS_PROF_ROW_W-1:0] q_prow_i,
+    input logic                        t_valid_i,
+    input logic                        t_ready_o,
+    input logic [      `RDS_SYM_W-1:0] t_sym_i,
+    input logic [      `RDS_CMD_W-1:0] cmd_o,
+    input logic                        job_start_o,
+    input logic                        res_wait_i,
+    input logic [                 1:0] state_reg,
+    input logic [                 1:0] inflight_reg,
+    input logic                        go,
+    input logic                        accept,
+    input logic                        is_flush,
+    input logic                        need_move,
+    input logic                        need_q,
+    input logic                        need_t,
+    input logic                        move_down,
+    input logic                        move_right,
+    input logic                        rule_right,
+    input logic                        rule_down,
+    input logic                        steer_wait,
+    input logic signed [         17:0] l_reg,
+    input logic signed [         17:0] lo_reg,
+    input logic signed [         17:0] bottom_reg,
+    input logic signed [         17:0] q_next_reg,
+    input logic signed [         17:0] t_next_reg,
+    input logic signed [         17:0] m_reg,
+    input logic signed [         17:0] n_reg
+);
+
+  localparam logic [1:0] STATE_RUN = 2'd1;
+
+  // The band lies inside the matrix on the current anti-diagonal
+  wire filled = (lo_reg >= 1) && (l_reg > bottom_reg);
+
+  // Handshakes hold until taken
+  p_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_i && job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
+  p_q_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_i && q_valid_i && !q_ready_o |=> q_valid_i && $stable(q_prow_i));
+  p_t_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_i && t_valid_i && !t_ready_o |=> t_valid_i && $stable(t_sym_i));
+
+  // Jobs fit the group
+  p_band_matches_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> job_i[`RDS_JOB_BAND] == band_i);
+  p_start_without_result :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start_o |-> !res_wait_i);
+  p_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_reg <= 2'd2);
+  p_leader_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lead_i |-> !job_ready_o && !q_ready_o && !t_ready_o && !cmd_o[`RDS_CMD_VALID]);
+
+  // One move per anti-diagonal, within the rules
+  p_one_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_o[`RDS_CMD_VALID] |-> !(cmd_o[`RDS_CMD_MASK_UP] && cmd_o[`RDS_CMD_MASK_LEFT]));
+  p_move_when_needed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go |-> (move_down || move_right) == need_move);
+  p_lo_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && !accept |=> (lo_reg == $past(lo_reg)) || (lo_reg == $past(lo_reg) + 18'sd1));
+  p_forced_right :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && need_move && rule_right |-> move_right);
+  p_forced_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && need_move && !rule_right && rule_down |-> move_down);
+
+  // Steering results always arrive in time
+  p_steer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == STATE_RUN |-> !steer_wait);
+
+  // One residue per anti-diagonal once the band is inside the matrix
+  p_fill_one_residue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && filled |-> !(need_q && need_t));
+  p_down_takes_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && filled && need_move && move_down && (q_next_reg <= m_reg) |-> need_q);
+  p_right_takes_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && filled && need_move && move_right && (t_next_reg <= n_reg) |-> need_t);
+  p_flush_takes_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_flush |-> !need_q && !need_t);
+
+  // Coverage of the phases
+  c_fill_two_residues :
+  cover property (@(posedge clk) disable iff (!rst_n) go && need_q && need_t);
+  c_steady :
+  cover property (@(posedge clk) disable iff (!rst_n) go && filled && need_move);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && is_flush);
+
+endmodule
+
+bind rds_seq rds_seq_chk u_rds_seq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lead_i      (lead_i),
+    .band_i      (band_i),
+    .job_valid_i (job_valid_i),
+    .job_ready_o (job_ready_o),
+    .job_i       (job_i),
+    .q_valid_i   (q_valid_i),
+    .q_ready_o   (q_ready_o),
+    .q_prow_i    (q_prow_i),
+    .t_valid_i   (t_valid_i),
+    .t_ready_o   (t_ready_o),
+    .t_sym_i     (t_sym_i),
+    .cmd_o       (cmd_o),
+    .job_start_o (job_start_o),
+    .res_wait_i  (res_wait_i),
+    .state_reg   (state_reg),
+    .inflight_reg(inflight_reg),
+    .go          (go),
+    .accept      (accept),
+    .is_flush    (is_flush),
+    .need_move   (need_move),
+    .need_q      (need_q),
+    .need_t      (need_t),
+    .move_down   (move_down),
+    .move_right  (move_right),
+    .rule_right  (rule_right),
+    .rule_down   (rule_down),
+    .steer_wait  (steer_wait),
+    .l_reg       (l_reg),
+    .lo_reg      (lo_reg),
+    .bottom_reg  (bottom_reg),
+    .q_next_reg  (q_next_reg),
+    .t_next_reg  (t_next_reg),
+    .m_reg       (m_reg),
+    .n_reg       (n_reg)
+);

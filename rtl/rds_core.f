@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/rds_pe.v
+rtl/rds_max4.v
+rtl/rds_array.v
+rtl/rds_seq.v
+rtl/rds_merge.v
+rtl/rds_chain.v
+rtl/rds_maxz.v
+rtl/rds_core.v
