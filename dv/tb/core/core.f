@@ -1,0 +1,9 @@
+-f rtl/rds_core.f
++incdir+rtl
+dv/checkers/rds_pe_chk.sv
+dv/checkers/rds_array_chk.sv
+dv/checkers/rds_seq_chk.sv
+dv/checkers/rds_chain_chk.sv
+dv/checkers/rds_maxz_chk.sv
+dv/tb/core/core_tb_pkg.sv
+dv/tb/core/tb_core.sv

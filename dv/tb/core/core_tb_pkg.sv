@@ -1,0 +1,198 @@
+// Core testbench package
+
+package core_tb_pkg;
+
+  localparam int MAX_LEN = 8192;
+  localparam int ALPHA = 32;
+
+  // Result fields, in the order of the reference wrapper
+  typedef enum int {
+    FIELD_SCORE,
+    FIELD_END_I,
+    FIELD_END_J,
+    FIELD_GMAX,
+    FIELD_GMAX_I,
+    FIELD_GMAX_J,
+    FIELD_MQE_OK,
+    FIELD_MQE,
+    FIELD_MQE_J,
+    FIELD_MTE_OK,
+    FIELD_MTE,
+    FIELD_MTE_I,
+    FIELD_TERM,
+    FIELD_LAST_D_OK,
+    FIELD_LAST_D,
+    FIELD_CELLS,
+    FIELD_TERM_D,
+    FIELD_DIAGS,
+    FIELD_COUNT
+  } field_t;
+
+  localparam int FEATURE_RIGHT_RUN = 'h1;
+  localparam int FEATURE_DOWN_RUN = 'h2;
+  localparam int FEATURE_DIAG_TIE = 'h4;
+  localparam int FEATURE_GMAX_TIE = 'h8;
+  localparam int FEATURE_STEERED = 'h10;
+
+  // Reference model
+  import "DPI-C" function int core_ref_run(
+    input int mode,
+    input int alphabet,
+    input int width,
+    input int q1,
+    input int e1,
+    input int q2,
+    input int e2,
+    input int zdrop_en,
+    input int zdrop,
+    input int bonus,
+    input int traceback,
+    input int query_len,
+    input int target_len,
+    input int query[MAX_LEN],
+    input int target[MAX_LEN],
+    input int sub[ALPHA*ALPHA]
+  );
+  import "DPI-C" function string core_ref_error();
+  import "DPI-C" function void core_ref_free(input int id);
+  import "DPI-C" function int core_ref_field(input int id, input int field);
+  import "DPI-C" function int core_ref_lo(input int id, input int d);
+  import "DPI-C" function int core_ref_beat(
+    input int id,
+    input int d,
+    input int slice,
+    output int expect_byte[64],
+    output int row[64]
+  );
+  import "DPI-C" function int core_ref_features(input int id);
+  import "DPI-C" function int core_ref_case_load(input string path);
+  import "DPI-C" function string core_ref_case_name();
+  import "DPI-C" function int core_ref_case_param(input int which);
+  import "DPI-C" function int core_ref_case_query(input int index);
+  import "DPI-C" function int core_ref_case_target(input int index);
+  import "DPI-C" function int core_ref_case_sub(input int query_symbol, input int target_symbol);
+
+  function automatic string field_name(int field);
+    case (field)
+      FIELD_SCORE: return "score";
+      FIELD_END_I: return "end_i";
+      FIELD_END_J: return "end_j";
+      FIELD_GMAX: return "gmax";
+      FIELD_GMAX_I: return "gmax_i";
+      FIELD_GMAX_J: return "gmax_j";
+      FIELD_MQE_OK: return "mqe_ok";
+      FIELD_MQE: return "mqe";
+      FIELD_MQE_J: return "mqe_j";
+      FIELD_MTE_OK: return "mte_ok";
+      FIELD_MTE: return "mte";
+      FIELD_MTE_I: return "mte_i";
+      FIELD_TERM: return "term";
+      FIELD_LAST_D_OK: return "last_d_ok";
+      FIELD_LAST_D: return "last_d";
+      FIELD_CELLS: return "cells";
+      default: return "?";
+    endcase
+  endfunction
+
+  // Seeded generator (splitmix64), so runs repeat in every simulator
+  class rng_t;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed;
+    endfunction
+
+    function longint unsigned next();
+      longint unsigned z;
+      state += 64'h9e3779b97f4a7c15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hbf58476d1ce4e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d049bb133111eb;
+      return z ^ (z >> 31);
+    endfunction
+
+    // Uniform in 0..count-1
+    function int below(int count);
+      if (count <= 1) return 0;
+      return int'(next() % longint'(count));
+    endfunction
+
+    // Uniform in low..high
+    function int range(int low, int high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // Hash a seed name (FNV-1a)
+  function automatic longint unsigned seed_of(string name);
+    longint unsigned hash = 64'hcbf29ce484222325;
+    for (int k = 0; k < name.len(); k++) begin
+      hash = (hash ^ longint'(name[k])) * 64'h100000001b3;
+    end
+    return hash;
+  endfunction
+
+  // One job and what the model expects of it
+  class job_item;
+    int index;
+    string name;
+    int leader;
+    int width;
+    int mode;
+    int alphabet;
+    int q1;
+    int e1;
+    int q2;
+    int e2;
+    int zdrop_en;
+    int zdrop;
+    int bonus;
+    int traceback;
+    int tag;
+    int m;
+    int n;
+    int query[];
+    int target[];
+    int sub[ALPHA*ALPHA];
+
+    // Holds, in percent of cycles, and the longest gap
+    int q_hold;
+    int t_hold;
+    int res_hold;
+    int max_gap;
+    int job_gap;
+
+    int ref_id = -1;
+    int expect_field[FIELD_COUNT];
+    int features;
+    int last_d;
+    int arrays_done;
+    bit result_done;
+
+    function new();
+      foreach (sub[k]) sub[k] = 0;
+    endfunction
+
+    function void set_simple(int match, int mismatch);
+      for (int a = 0; a < ALPHA; a++)
+        for (int b = 0; b < ALPHA; b++) sub[a*ALPHA+b] = (a == b) ? match : mismatch;
+    endfunction
+
+    function string describe();
+      string text;
+      string mode_name;
+      case (mode)
+        0: mode_name = "global";
+        1: mode_name = "extension";
+        default: mode_name = "local";
+      endcase
+      $sformat(text, "%s %s W%0d M%0d N%0d", name, mode_name, width, m, n);
+      return text;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1090 @@
+// Alignment core testbench
+
+`include "rds_defs.vh"
+
+module tb_core;
+  import core_tb_pkg::*;
+
+  localparam int ARRAYS = `RDS_NUM_ARRAYS;
+  localparam int PES = `RDS_ARRAY_PES;
+  localparam int JOB_W = `RDS_JOB_W;
+  localparam int RES_W = `RDS_RES_W;
+  localparam int SYM_W = `RDS_SYM_W;
+  localparam int ROW_W = `RDS_PROF_ROW_W;
+  localparam int DIAG_W = `RDS_DIAG_W;
+  localparam int BEAT_W = PES * 8;
+
+  // Clock, reset and partition
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [`RDS_PART_W-1:0] part = '0;
+
+  always #5 clk = ~clk;
+
+  // Core ports
+  logic [ARRAYS-1:0] idle;
+  logic [ARRAYS-1:0] job_valid = '0;
+  logic [ARRAYS-1:0] job_ready;
+  logic [ARRAYS*JOB_W-1:0] job_bus = '0;
+  logic [ARRAYS-1:0] q_valid = '0;
+  logic [ARRAYS-1:0] q_ready;
+  logic [ARRAYS*SYM_W-1:0] q_sym = '0;
+  logic [ARRAYS*ROW_W-1:0] q_prow = '0;
+  logic [ARRAYS-1:0] t_valid = '0;
+  logic [ARRAYS-1:0] t_ready;
+  logic [ARRAYS*SYM_W-1:0] t_sym = '0;
+  logic [ARRAYS-1:0] res_valid;
+  logic [ARRAYS-1:0] res_ready = '0;
+  logic [ARRAYS*RES_W-1:0] res_bus;
+  logic [ARRAYS-1:0] dir_valid;
+  logic [ARRAYS*DIAG_W-1:0] dir_d;
+  logic [ARRAYS*BEAT_W-1:0] dir_bytes;
+
+  rds_core dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .part_i(part),
+    .idle_o(idle),
+    .job_valid_i(job_valid),
+    .job_ready_o(job_ready),
+    .job_i(job_bus),
+    .q_valid_i(q_valid),
+    .q_ready_o(q_ready),
+    .q_sym_i(q_sym),
+    .q_prow_i(q_prow),
+    .t_valid_i(t_valid),
+    .t_ready_o(t_ready),
+    .t_sym_i(t_sym),
+    .res_valid_o(res_valid),
+    .res_ready_i(res_ready),
+    .res_o(res_bus),
+    .dir_valid_o(dir_valid),
+    .dir_d_o(dir_d),
+    .dir_bytes_o(dir_bytes)
+  );
+
+  // Run settings
+  string test_name;
+  string seed_name;
+  string case_folder;
+  int max_errors = 5;
+  int watchdog_cycles = 5000;
+  int max_cycles = 3000000;
+  int jobs_per_leader = -1;
+  int max_len = 300;
+  int holds = 1;
+  int trace_beats = 0;
+  rng_t rng;
+  rng_t timing;
+
+  // Group layout of the current partition
+  bit is_leader[ARRAYS];
+  int leader_of[ARRAYS];
+  int width_of[ARRAYS];
+
+  // Per leader slot
+  job_item pending[ARRAYS][$];
+  job_item accepted[ARRAYS][$];
+  int res_index[ARRAYS];
+  int q_job[ARRAYS];
+  int q_pos[ARRAYS];
+  int q_gap[ARRAYS];
+  bit q_shown[ARRAYS];
+  int t_job[ARRAYS];
+  int t_pos[ARRAYS];
+  int t_gap[ARRAYS];
+  bit t_shown[ARRAYS];
+  int job_gap[ARRAYS];
+  bit job_shown[ARRAYS];
+  bit res_taking[ARRAYS];
+  longint last_progress[ARRAYS];
+
+  // Per array, direction beats
+  int beat_job[ARRAYS];
+  int beat_next[ARRAYS];
+  int beat_expect[64];
+  int beat_row[64];
+
+  // Inputs for the next cycle
+  logic [ARRAYS-1:0] job_valid_plan = '0;
+  logic [ARRAYS*JOB_W-1:0] job_bus_plan = '0;
+  logic [ARRAYS-1:0] q_valid_plan = '0;
+  logic [ARRAYS*SYM_W-1:0] q_sym_plan = '0;
+  logic [ARRAYS*ROW_W-1:0] q_prow_plan = '0;
+  logic [ARRAYS-1:0] t_valid_plan = '0;
+  logic [ARRAYS*SYM_W-1:0] t_sym_plan = '0;
+  logic [ARRAYS-1:0] res_ready_plan = '0;
+
+  // Bookkeeping
+  longint cycle = 0;
+  int reset_cycles = 0;
+  logic [2:0] reset_notes = '0;
+  bit quiet = 1'b0;
+  int errors = 0;
+  int jobs_added = 0;
+  int jobs_checked = 0;
+  int beats_checked = 0;
+  longint bytes_checked = 0;
+  bit engine_on = 1'b0;
+  int query_buffer[MAX_LEN];
+  int target_buffer[MAX_LEN];
+  int cover_count[string];
+
+  // Cover points
+  covergroup job_cover with function sample (
+      int mode, int width, bit zdrop_fired, bit right_run, bit down_run, bit max_tie
+  );
+    mode_cp: coverpoint mode {
+      bins global_mode = {0};
+      bins extension_mode = {1};
+      bins local_mode = {2};
+    }
+    width_cp: coverpoint width {
+      bins band_64 = {64};
+      bins band_128 = {128};
+      bins band_256 = {256};
+    }
+    zdrop_cp: coverpoint zdrop_fired {bins fired = {1};}
+    right_run_cp: coverpoint right_run {bins run = {1};}
+    down_run_cp: coverpoint down_run {bins run = {1};}
+    max_tie_cp: coverpoint max_tie {bins tie = {1};}
+    mode_width: cross mode_cp, width_cp;
+  endgroup
+
+  job_cover cover_jobs = new();
+
+  // Report and finish
+  function automatic void finish_fail(string reason);
+    $display("tb_core: FAIL test=%s seed=%s errors=%0d jobs=%0d cycle=%0d (%s)", test_name,
+             seed_name, errors, jobs_checked, cycle, reason);
+    $fatal(1, "tb_core: %s failed", test_name);
+  endfunction
+
+  function automatic void report(job_item job, string field, string expected, string seen);
+    errors++;
+    if (job != null)
+      $display(
+          "tb_core: MISMATCH test=%s seed=%s job=%0d (%s) leader=%0d tag=%0d field=%s expected=%s seen=%s",
+          test_name, seed_name, job.index, job.describe(), job.leader, job.tag, field, expected,
+          seen);
+    else
+      $display("tb_core: MISMATCH test=%s seed=%s cycle=%0d field=%s expected=%s seen=%s",
+               test_name, seed_name, cycle, field, expected, seen);
+    if (errors >= max_errors) finish_fail("too many mismatches");
+  endfunction
+
+  function automatic string number(longint value);
+    return $sformatf("%0d", value);
+  endfunction
+
+  // Partition layout
+  function automatic void layout(int value);
+    int width[ARRAYS];
+    for (int a = 0; a < ARRAYS; a++) begin
+      is_leader[a] = 1'b1;
+      leader_of[a] = a;
+      width[a] = PES;
+    end
+    if (value[`RDS_PART_JOINALL]) begin
+      for (int a = 0; a < ARRAYS; a++) begin
+        is_leader[a] = (a == 0);
+        leader_of[a] = 0;
+      end
+      width[0] = 4 * PES;
+    end else begin
+      if (value[`RDS_PART_JOIN01]) begin
+        is_leader[1] = 1'b0;
+        leader_of[1] = 0;
+        width[0] = 2 * PES;
+      end
+      if (value[`RDS_PART_JOIN23]) begin
+        is_leader[3] = 1'b0;
+        leader_of[3] = 2;
+        width[2] = 2 * PES;
+      end
+    end
+    for (int a = 0; a < ARRAYS; a++) width_of[a] = width[a];
+  endfunction
+
+  // Job bundle
+  function automatic logic [JOB_W-1:0] pack_job(job_item job);
+    logic [JOB_W-1:0] bundle = '0;
+    bundle[`RDS_JOB_M_LEN] = 16'(job.m);
+    bundle[`RDS_JOB_N_LEN] = 16'(job.n);
+    bundle[`RDS_JOB_MODE] = 2'(job.mode);
+    case (job.width)
+      64: bundle[`RDS_JOB_BAND] = `RDS_BAND_64;
+      128: bundle[`RDS_JOB_BAND] = `RDS_BAND_128;
+      default: bundle[`RDS_JOB_BAND] = `RDS_BAND_256;
+    endcase
+    bundle[`RDS_JOB_Q1] = 6'(job.q1);
+    bundle[`RDS_JOB_E1] = 6'(job.e1);
+    bundle[`RDS_JOB_Q2] = 6'(job.q2);
+    bundle[`RDS_JOB_E2] = 6'(job.e2);
+    bundle[`RDS_JOB_ZDROP_EN] = job.zdrop_en[0];
+    bundle[`RDS_JOB_ZDROP] = 16'(job.zdrop);
+    bundle[`RDS_JOB_BONUS] = 16'(job.bonus);
+    bundle[`RDS_JOB_TB_EN] = job.traceback[0];
+    bundle[`RDS_JOB_TAG] = 16'(job.tag);
+    return bundle;
+  endfunction
+
+  // Profile row of one query symbol
+  function automatic logic [ROW_W-1:0] profile_row(job_item job, int symbol);
+    logic [ROW_W-1:0] row = '0;
+    for (int s = 0; s < ALPHA; s++) row[7*s+:7] = 7'(job.sub[symbol*ALPHA+s]);
+    return row;
+  endfunction
+
+  // Random filler for idle and ignored inputs
+  function automatic logic [255:0] noise();
+    return {timing.next(), timing.next(), timing.next(), timing.next()};
+  endfunction
+
+  // Run the model on a job and keep its expectations
+  function automatic void add_job(job_item job, int leader);
+    job.leader = leader;
+    job.width = width_of[leader];
+    job.index = jobs_added++;
+    job.tag = (job.index * 40503 + 17) & 16'hffff;
+    for (int k = 0; k < job.m; k++) query_buffer[k] = job.query[k];
+    for (int k = 0; k < job.n; k++) target_buffer[k] = job.target[k];
+    job.ref_id = core_ref_run(job.mode, job.alphabet, job.width, job.q1, job.e1, job.q2, job.e2,
+                              job.zdrop_en, job.zdrop, job.bonus, job.traceback, job.m, job.n,
+                              query_buffer, target_buffer, job.sub);
+    if (job.ref_id < 0) finish_fail($sformatf("model refused job %0d: %s", job.index, core_ref_error()));
+    for (int f = 0; f < FIELD_COUNT; f++) job.expect_field[f] = core_ref_field(job.ref_id, f);
+    job.last_d = job.expect_field[FIELD_LAST_D];
+    job.features = core_ref_features(job.ref_id);
+    job.arrays_done = 0;
+    job.result_done = 1'b0;
+    pending[leader].push_back(job);
+  endfunction
+
+  function automatic void release_job(job_item job);
+    if (job.ref_id >= 0 && job.result_done && job.arrays_done == job.width / PES) begin
+      core_ref_free(job.ref_id);
+      job.ref_id = -1;
+      job.query.delete();
+      job.target.delete();
+    end
+  endfunction
+
+  // Forget every job, after a reset or at the end of a phase
+  function automatic void flush_all();
+    for (int a = 0; a < ARRAYS; a++) begin
+      for (int k = 0; k < pending[a].size(); k++)
+        if (pending[a][k].ref_id >= 0) core_ref_free(pending[a][k].ref_id);
+      for (int k = 0; k < accepted[a].size(); k++)
+        if (accepted[a][k].ref_id >= 0) core_ref_free(accepted[a][k].ref_id);
+      pending[a].delete();
+      accepted[a].delete();
+      res_index[a] = 0;
+      q_job[a] = 0;
+      q_pos[a] = 0;
+      q_gap[a] = 0;
+      q_shown[a] = 1'b0;
+      t_job[a] = 0;
+      t_pos[a] = 0;
+      t_gap[a] = 0;
+      t_shown[a] = 1'b0;
+      job_gap[a] = 0;
+      job_shown[a] = 1'b0;
+      res_taking[a] = 1'b0;
+      beat_job[a] = 0;
+      beat_next[a] = 0;
+      last_progress[a] = cycle;
+    end
+  endfunction
+
+  // Result check
+  function automatic void check_result(int leader);
+    job_item job;
+    logic [RES_W-1:0] bundle;
+    int seen[FIELD_COUNT];
+    int seen_tag;
+
+    if (res_index[leader] >= accepted[leader].size()) begin
+      report(null, $sformatf("result of leader %0d", leader), "none", "a result with no job");
+      return;
+    end
+    job = accepted[leader][res_index[leader]];
+    res_index[leader]++;
+    bundle = res_bus[leader*RES_W+:RES_W];
+    seen[FIELD_SCORE] = bundle[`RDS_RES_SCORE];
+    seen[FIELD_END_I] = bundle[`RDS_RES_END_I];
+    seen[FIELD_END_J] = bundle[`RDS_RES_END_J];
+    seen[FIELD_GMAX] = bundle[`RDS_RES_GMAX];
+    seen[FIELD_GMAX_I] = bundle[`RDS_RES_GMAX_I];
+    seen[FIELD_GMAX_J] = bundle[`RDS_RES_GMAX_J];
+    seen[FIELD_MQE_OK] = bundle[`RDS_RES_MQE_OK];
+    seen[FIELD_MQE] = bundle[`RDS_RES_MQE];
+    seen[FIELD_MQE_J] = bundle[`RDS_RES_MQE_J];
+    seen[FIELD_MTE_OK] = bundle[`RDS_RES_MTE_OK];
+    seen[FIELD_MTE] = bundle[`RDS_RES_MTE];
+    seen[FIELD_MTE_I] = bundle[`RDS_RES_MTE_I];
+    seen[FIELD_TERM] = bundle[`RDS_RES_TERM];
+    seen[FIELD_LAST_D_OK] = bundle[`RDS_RES_LAST_D_OK];
+    seen[FIELD_LAST_D] = bundle[`RDS_RES_LAST_D];
+    seen[FIELD_CELLS] = bundle[`RDS_RES_CELLS];
+    seen_tag = bundle[`RDS_RES_TAG];
+
+    // Compare field by field; a maximum's value and cell count only when it is valid
+    for (int f = FIELD_SCORE; f <= FIELD_CELLS; f++) begin
+      if ((f == FIELD_MQE || f == FIELD_MQE_J) && !job.expect_field[FIELD_MQE_OK]) continue;
+      if ((f == FIELD_MTE || f == FIELD_MTE_I) && !job.expect_field[FIELD_MTE_OK]) continue;
+      if (f == FIELD_LAST_D && !job.expect_field[FIELD_LAST_D_OK]) continue;
+      if (seen[f] != job.expect_field[f])
+        report(job, field_name(f), number(job.expect_field[f]), number(seen[f]));
+    end
+    if (seen_tag != job.tag) report(job, "tag", number(job.tag), number(seen_tag));
+
+    job.result_done = 1'b1;
+    jobs_checked++;
+    note_cover(job);
+    $display("tb_core: [%0d] job %0d done on leader %0d: %s score %0d end (%0d,%0d) term %0d at %0d",
+             cycle, job.index, leader, job.describe(), seen[FIELD_SCORE], seen[FIELD_END_I],
+             seen[FIELD_END_J], seen[FIELD_TERM], seen[FIELD_LAST_D]);
+    release_job(job);
+  endfunction
+
+  // Cover points of a checked job
+  function automatic void note_cover(job_item job);
+    bit zdrop_fired = job.expect_field[FIELD_TERM] == `RDS_TERM_ZDROP;
+    bit right_run = (job.features & FEATURE_RIGHT_RUN) != 0;
+    bit down_run = (job.features & FEATURE_DOWN_RUN) != 0;
+    bit max_tie = (job.features & (FEATURE_DIAG_TIE | FEATURE_GMAX_TIE)) != 0;
+    cover_jobs.sample(job.mode, job.width, zdrop_fired, right_run, down_run, max_tie);
+    cover_count[$sformatf("mode %0d", job.mode)]++;
+    cover_count[$sformatf("width %0d", job.width)]++;
+    if (zdrop_fired) cover_count["zdrop fired"]++;
+    if (right_run) cover_count["forced right run"]++;
+    if (down_run) cover_count["forced down run"]++;
+    if ((job.features & FEATURE_DIAG_TIE) != 0) cover_count["tie on anti-diagonal"]++;
+    if ((job.features & FEATURE_GMAX_TIE) != 0) cover_count["tie with global maximum"]++;
+    if ((job.features & FEATURE_STEERED) != 0) cover_count["steered move"]++;
+  endfunction
+
+  // Direction beat of one array
+  function automatic void check_beat(int array);
+    int leader = leader_of[array];
+    int slice = array - leader;
+    int d = dir_d[array*DIAG_W+:DIAG_W];
+    int count;
+    job_item job;
+
+    if (beat_job[array] >= accepted[leader].size()) begin
+      report(null, $sformatf("dir beat of array %0d", array), "none", $sformatf("d=%0d", d));
+      return;
+    end
+    job = accepted[leader][beat_job[array]];
+
+    // Take d = 0 after a finished job as the next job; ignore run-ahead
+    if (beat_next[array] > job.last_d) begin
+      if (d != 0) begin
+        if (d <= job.last_d)
+          report(job, $sformatf("dir_d array %0d", array), $sformatf("above %0d", job.last_d),
+                 number(d));
+        return;
+      end
+      if (beat_job[array] + 1 >= accepted[leader].size()) begin
+        report(job, $sformatf("dir beat of array %0d", array), "no later job", "d=0");
+        return;
+      end
+      beat_job[array]++;
+      beat_next[array] = 0;
+      job = accepted[leader][beat_job[array]];
+    end else if (d == 0 && beat_next[array] > 0) begin
+      report(job, $sformatf("dir_d array %0d", array), number(beat_next[array]), "0 (job cut short)");
+      beat_next[array] = job.last_d + 1;
+      job.arrays_done++;
+      release_job(job);
+      check_beat(array);
+      return;
+    end
+    if (d != beat_next[array]) begin
+      report(job, $sformatf("dir_d array %0d", array), number(beat_next[array]), number(d));
+      if (d > job.last_d) return;
+    end
+
+    // Compare every in-matrix byte of this array
+    if (job.traceback != 0) begin
+      count = core_ref_beat(job.ref_id, d, slice, beat_expect, beat_row);
+      if (trace_beats > 0) begin
+        trace_beats--;
+        $display("tb_core: [%0d] beat array %0d d=%0d job %0d", cycle, array, d, job.index);
+        for (int pe = 0; pe < PES; pe++)
+          if (beat_expect[pe] >= 0 || dir_bytes[array*BEAT_W+pe*8+:8] != 0)
+            $display("tb_core:   PE %0d row %0d expected %0d seen 0x%02h", pe, beat_row[pe],
+                     beat_expect[pe], dir_bytes[array*BEAT_W+pe*8+:8]);
+      end
+      for (int pe = 0; pe < PES; pe++) begin
+        int seen;
+        if (beat_expect[pe] < 0) continue;
+        seen = dir_bytes[array*BEAT_W+pe*8+:8];
+        if (seen != beat_expect[pe])
+          report(job, $sformatf(
+                 "dir byte d=%0d cell (%0d,%0d) array %0d PE %0d",
+                 d,
+                 beat_row[pe],
+                 d + 2 - beat_row[pe],
+                 array,
+                 pe
+                 ), $sformatf("0x%02h", beat_expect[pe]), $sformatf("0x%02h", seen));
+      end
+      bytes_checked += count;
+    end
+    beats_checked++;
+    beat_next[array] = d + 1;
+    if (beat_next[array] > job.last_d) begin
+      job.arrays_done++;
+      release_job(job);
+    end
+  endfunction
+
+  // Work left for one leader, or "" when its group is done
+  function automatic string work_left(int leader);
+    if (res_index[leader] < accepted[leader].size())
+      return $sformatf("job %0d (tag %0d) has no result", accepted[leader][res_index[leader]].index,
+                       accepted[leader][res_index[leader]].tag);
+    if (pending[leader].size() > 0)
+      return $sformatf("job %0d (tag %0d) is not accepted", pending[leader][0].index,
+                       pending[leader][0].tag);
+    for (int b = 0; b < ARRAYS; b++) begin
+      if (leader_of[b] != leader || accepted[leader].size() == 0) continue;
+      if (beat_job[b] < accepted[leader].size() - 1 || beat_next[b] <= accepted[leader][beat_job[b]].last_d)
+        return $sformatf("job %0d has direction beats of array %0d up to d=%0d only",
+                         accepted[leader][beat_job[b]].index, b, beat_next[b] - 1);
+    end
+    return "";
+  endfunction
+
+  // One clock edge: sample the handshakes, then drive the next cycle
+  task automatic engine_step();
+    logic [ARRAYS-1:0] job_valid_next;
+    logic [ARRAYS*JOB_W-1:0] job_bus_next;
+    logic [ARRAYS-1:0] q_valid_next;
+    logic [ARRAYS*SYM_W-1:0] q_sym_next;
+    logic [ARRAYS*ROW_W-1:0] q_prow_next;
+    logic [ARRAYS-1:0] t_valid_next;
+    logic [ARRAYS*SYM_W-1:0] t_sym_next;
+    logic [ARRAYS-1:0] res_ready_next;
+    bit in_reset = !rst_n;
+
+    if (in_reset) begin
+      reset_cycles++;
+      if (reset_cycles == 1) reset_notes = 0;
+
+      // Note outputs that are active in reset, once a reset. These ports are
+      // internal, and the job accounting catches a transfer the core acted on.
+      if (reset_cycles >= 2) begin
+        if ((job_ready | q_ready | t_ready) != '0 && !reset_notes[0]) begin
+          reset_notes[0] = 1'b1;
+          $display("tb_core: [%0d] note: ready in reset, job %b q %b t %b", cycle, job_ready, q_ready,
+                   t_ready);
+        end
+        if ((res_valid | dir_valid) != '0 && !reset_notes[1]) begin
+          reset_notes[1] = 1'b1;
+          $display("tb_core: [%0d] note: valid in reset, res %b dir %b", cycle, res_valid, dir_valid);
+        end
+        if (idle != '1 && !reset_notes[2]) begin
+          reset_notes[2] = 1'b1;
+          $display("tb_core: [%0d] note: idle_o %b in reset", cycle, idle);
+        end
+      end
+    end else begin
+      reset_cycles = 0;
+
+      // Sample the handshakes of each slot
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (!is_leader[a]) begin
+          if (!quiet && (job_ready[a] || q_ready[a] || t_ready[a] || res_valid[a]))
+            report(null, $sformatf("outputs of non-leader slot %0d", a), "idle", $sformatf(
+                   "job_ready %b q_ready %b t_ready %b res_valid %b",
+                   job_ready[a],
+                   q_ready[a],
+                   t_ready[a],
+                   res_valid[a]
+                   ));
+          continue;
+        end
+        if (job_shown[a] && job_ready[a]) begin
+          job_item job = pending[a].pop_front();
+          accepted[a].push_back(job);
+          job_shown[a] = 1'b0;
+          job_gap[a] = pending[a].size() > 0 ? timing.range(0, pending[a][0].job_gap) : 0;
+          last_progress[a] = cycle;
+        end
+        if (q_shown[a] && q_ready[a]) begin
+          job_item job = accepted[a][q_job[a]];
+          q_shown[a] = 1'b0;
+          q_pos[a]++;
+          if (q_pos[a] == job.m) begin
+            q_job[a]++;
+            q_pos[a] = 0;
+          end
+          q_gap[a] = timing.chance(job.q_hold) ? timing.range(1, job.max_gap) : 0;
+          last_progress[a] = cycle;
+        end
+        if (t_shown[a] && t_ready[a]) begin
+          job_item job = accepted[a][t_job[a]];
+          t_shown[a] = 1'b0;
+          t_pos[a]++;
+          if (t_pos[a] == job.n) begin
+            t_job[a]++;
+            t_pos[a] = 0;
+          end
+          t_gap[a] = timing.chance(job.t_hold) ? timing.range(1, job.max_gap) : 0;
+          last_progress[a] = cycle;
+        end
+        if (res_valid[a] && res_taking[a]) begin
+          check_result(a);
+          last_progress[a] = cycle;
+        end
+      end
+
+      // Direction beats
+      for (int b = 0; b < ARRAYS; b++) begin
+        if (dir_valid[b]) begin
+          check_beat(b);
+          last_progress[leader_of[b]] = cycle;
+        end
+      end
+
+      // Watchdog
+      for (int a = 0; a < ARRAYS; a++) begin
+        string left;
+        if (!is_leader[a]) continue;
+        left = work_left(a);
+        if (left == "") last_progress[a] = cycle;
+        else if (cycle - last_progress[a] > watchdog_cycles)
+          finish_fail($sformatf("watchdog: leader %0d made no progress for %0d cycles, %s", a,
+                                watchdog_cycles, left));
+      end
+    end
+
+    // Drive the next cycle
+    job_valid_next = '0;
+    job_bus_next = '0;
+    q_valid_next = '0;
+    q_sym_next = '0;
+    q_prow_next = '0;
+    t_valid_next = '0;
+    t_sym_next = '0;
+    res_ready_next = '0;
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (!is_leader[a]) begin
+        // Give ignored inputs noise, but not around a partition change
+        logic [255:0] fill = quiet ? '0 : noise();
+        job_valid_next[a] = fill[0];
+        job_bus_next[a*JOB_W+:JOB_W] = JOB_W'({fill, fill});
+        q_valid_next[a] = fill[1];
+        q_sym_next[a*SYM_W+:SYM_W] = fill[12:8];
+        q_prow_next[a*ROW_W+:ROW_W] = ROW_W'(fill);
+        t_valid_next[a] = fill[2];
+        t_sym_next[a*SYM_W+:SYM_W] = fill[20:16];
+        res_ready_next[a] = fill[3];
+        continue;
+      end
+
+      // Offer the next job, in reset too
+      if (!job_shown[a] && pending[a].size() > 0) begin
+        if (job_gap[a] > 0 && !in_reset) job_gap[a]--;
+        else job_shown[a] = 1'b1;
+      end
+      if (job_shown[a]) begin
+        job_valid_next[a] = 1'b1;
+        job_bus_next[a*JOB_W+:JOB_W] = pack_job(pending[a][0]);
+      end
+      if (in_reset) continue;
+
+      // Query and target residues of accepted jobs
+      if (!q_shown[a] && q_job[a] < accepted[a].size()) begin
+        if (q_gap[a] > 0) q_gap[a]--;
+        else q_shown[a] = 1'b1;
+      end
+      if (q_shown[a]) begin
+        job_item job = accepted[a][q_job[a]];
+        int symbol = job.query[q_pos[a]];
+        q_valid_next[a] = 1'b1;
+        q_sym_next[a*SYM_W+:SYM_W] = SYM_W'(symbol);
+        q_prow_next[a*ROW_W+:ROW_W] = profile_row(job, symbol);
+      end
+      if (!t_shown[a] && t_job[a] < accepted[a].size()) begin
+        if (t_gap[a] > 0) t_gap[a]--;
+        else t_shown[a] = 1'b1;
+      end
+      if (t_shown[a]) begin
+        job_item job = accepted[a][t_job[a]];
+        t_valid_next[a] = 1'b1;
+        t_sym_next[a*SYM_W+:SYM_W] = SYM_W'(job.target[t_pos[a]]);
+      end
+
+      // Result backpressure
+      if (res_index[a] < accepted[a].size())
+        res_taking[a] = !timing.chance(accepted[a][res_index[a]].res_hold);
+      else res_taking[a] = timing.chance(50);
+      res_ready_next[a] = res_taking[a];
+    end
+
+    job_valid_plan = job_valid_next;
+    job_bus_plan = job_bus_next;
+    q_valid_plan = q_valid_next;
+    q_sym_plan = q_sym_next;
+    q_prow_plan = q_prow_next;
+    t_valid_plan = t_valid_next;
+    t_sym_plan = t_sym_next;
+    res_ready_plan = res_ready_next;
+  endtask
+
+  // Sample at the falling edge and drive just after the rising edge, so no
+  // simulator's ordering of same-edge events can change what is seen.
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > max_cycles) finish_fail("cycle limit");
+    if (engine_on) engine_step();
+  end
+
+  always @(posedge clk) begin
+    #1;
+    job_valid = job_valid_plan;
+    job_bus = job_bus_plan;
+    q_valid = q_valid_plan;
+    q_sym = q_sym_plan;
+    q_prow = q_prow_plan;
+    t_valid = t_valid_plan;
+    t_sym = t_sym_plan;
+    res_ready = res_ready_plan;
+  end
+
+  // Control steps, taken after the inputs change
+  task automatic control_edge();
+    @(posedge clk);
+    #2;
+  endtask
+
+  function automatic bit phase_done();
+    for (int a = 0; a < ARRAYS; a++) if (is_leader[a] && work_left(a) != "") return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic wait_idle(string where);
+    int waited = 0;
+    while (idle != '1) begin
+      control_edge();
+      waited++;
+      if (waited > 1000) begin
+        report(null, $sformatf("idle_o after %s", where), "1111", $sformatf("%b", idle));
+        return;
+      end
+    end
+  endtask
+
+  task automatic set_partition(int value);
+    quiet = 1'b1;
+    repeat (2) control_edge();
+    wait_idle("the last phase");
+    part = value[`RDS_PART_W-1:0];
+    layout(value);
+    $display("tb_core: [%0d] partition %0d, leaders %0d%0d%0d%0d, widths %0d %0d %0d %0d", cycle,
+             value, is_leader[0], is_leader[1], is_leader[2], is_leader[3], width_of[0],
+             width_of[1], width_of[2], width_of[3]);
+    repeat (4) control_edge();
+    quiet = 1'b0;
+  endtask
+
+  task automatic run_phase(string label);
+    int jobs = 0;
+    for (int a = 0; a < ARRAYS; a++) jobs += pending[a].size();
+    $display("tb_core: [%0d] phase %s, %0d jobs", cycle, label, jobs);
+    while (!phase_done()) control_edge();
+    wait_idle(label);
+    repeat (20) control_edge();
+    flush_all();
+  endtask
+
+  // The partition returns to 4x64 with reset, as at the top level
+  task automatic reset_core(int cycles);
+    control_edge();
+    rst_n = 1'b0;
+    flush_all();
+    part = `RDS_PART_4X64;
+    layout(`RDS_PART_4X64);
+    repeat (cycles) control_edge();
+  endtask
+
+  task automatic release_reset();
+    control_edge();
+    rst_n = 1'b1;
+  endtask
+
+  // Job makers
+  function automatic void hold_profile(job_item job, int level);
+    int percent[4] = '{0, 10, 30, 60};
+    bit on = level != 0 && holds != 0;
+    job.q_hold = on ? percent[rng.below(4)] : 0;
+    job.t_hold = on ? percent[rng.below(4)] : 0;
+    job.res_hold = on ? percent[rng.below(3)] : 0;
+    job.max_gap = rng.range(1, 4);
+    job.job_gap = on ? (rng.chance(50) ? 0 : rng.range(1, 30)) : 0;
+  endfunction
+
+  function automatic void mutate(job_item job, int alphabet_size, int length);
+    int source = 0;
+    job.target = new[length];
+    for (int k = 0; k < length; k++) begin
+      int draw = rng.below(100);
+      if (source >= job.m) job.target[k] = rng.below(alphabet_size);
+      else if (draw < 8) begin
+        job.target[k] = rng.below(alphabet_size);
+        source++;
+      end else if (draw < 10) job.target[k] = rng.below(alphabet_size);
+      else if (draw < 12) begin
+        source++;
+        job.target[k] = source < job.m ? job.query[source] : rng.below(alphabet_size);
+        source++;
+      end else begin
+        job.target[k] = job.query[source];
+        source++;
+      end
+    end
+  endfunction
+
+  function automatic job_item random_job(int width);
+    job_item job = new();
+    int alphabet_size;
+    int table_kind;
+    int shape;
+
+    job.name = "random";
+    job.mode = rng.below(3);
+    job.alphabet = rng.below(2);
+    alphabet_size = job.alphabet ? rng.range(20, 32) : 4;
+    job.width = width;
+
+    // Substitution table
+    table_kind = rng.below(10);
+    if (table_kind < 5) job.set_simple(rng.range(1, 10), -rng.range(1, 20));
+    else if (table_kind < 8) begin
+      for (int a = 0; a < ALPHA; a++)
+        for (int b = 0; b < ALPHA; b++) job.sub[a*ALPHA+b] = (a == b) ? rng.range(1, 15) : rng.range(-20, 5);
+    end else begin
+      for (int k = 0; k < ALPHA * ALPHA; k++) job.sub[k] = rng.range(-64, 63);
+    end
+
+    // Gaps
+    if (rng.chance(75)) begin
+      job.q1 = rng.range(0, 12);
+      job.e1 = rng.range(1, 6);
+      job.q2 = rng.range(job.q1, 40);
+      job.e2 = rng.range(0, job.e1);
+    end else begin
+      job.q1 = rng.range(0, 63);
+      job.e1 = rng.range(0, 63);
+      job.q2 = rng.range(0, 63);
+      job.e2 = rng.range(0, 63);
+    end
+    job.zdrop_en = job.mode != `RDS_MODE_GLOBAL && rng.chance(40);
+    job.zdrop = rng.chance(50) ? rng.range(0, 30) : rng.range(30, 600);
+    job.bonus = rng.chance(50) ? 0 : rng.range(0, 200);
+    job.traceback = 1;
+
+    // Lengths: short, independent, similar, or one 10% longer than the other
+    shape = rng.below(10);
+    if (shape < 2) begin
+      job.m = rng.range(1, 24);
+      job.n = rng.range(1, 24);
+    end else if (shape < 4) begin
+      job.m = rng.range(1, max_len);
+      job.n = rng.range(1, max_len);
+    end else if (shape < 8) begin
+      job.m = rng.range(16, max_len);
+      job.n = job.m + rng.range(-job.m / 10, job.m / 10);
+      if (job.n > max_len) job.n = max_len;
+    end else begin
+      job.m = rng.range(40, max_len * 10 / 11);
+      job.n = job.m + job.m / 10;
+      if (shape == 9) begin
+        int swap = job.m;
+        job.m = job.n;
+        job.n = swap;
+      end
+    end
+
+    // Sequences, mostly related
+    job.query = new[job.m];
+    foreach (job.query[k]) job.query[k] = rng.below(alphabet_size);
+    if (shape >= 4 && rng.chance(85)) mutate(job, alphabet_size, job.n);
+    else begin
+      job.target = new[job.n];
+      foreach (job.target[k]) job.target[k] = rng.below(alphabet_size);
+    end
+    hold_profile(job, 1);
+    return job;
+  endfunction
+
+  function automatic int dna_symbol(byte letter);
+    case (letter)
+      "A", "a": return 0;
+      "C", "c": return 1;
+      "G", "g": return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // DNA job with the scoring of the directed cases
+  function automatic job_item dna_job(string name, int mode, string query, string target);
+    job_item job = new();
+    job.name = name;
+    job.mode = mode;
+    job.alphabet = `RDS_ALPHA_DNA2;
+    job.set_simple(2, -4);
+    job.q1 = 4;
+    job.e1 = 2;
+    job.q2 = 24;
+    job.e2 = 1;
+    job.traceback = 1;
+    job.m = query.len();
+    job.n = target.len();
+    job.query = new[job.m];
+    job.target = new[job.n];
+    foreach (job.query[k]) job.query[k] = dna_symbol(query[k]);
+    foreach (job.target[k]) job.target[k] = dna_symbol(target[k]);
+    hold_profile(job, 0);
+    return job;
+  endfunction
+
+  // Case file from the shared folder; returns null when it cannot be read
+  function automatic job_item case_job(string file);
+    job_item job;
+    string path = {case_folder, "/", file};
+    if (core_ref_case_load(path) != 0) begin
+      report(null, "case file", path, core_ref_error());
+      return null;
+    end
+    job = new();
+    job.name = core_ref_case_name();
+    job.mode = core_ref_case_param(0);
+    job.alphabet = core_ref_case_param(1);
+    job.width = core_ref_case_param(2);
+    job.q1 = core_ref_case_param(3);
+    job.e1 = core_ref_case_param(4);
+    job.q2 = core_ref_case_param(5);
+    job.e2 = core_ref_case_param(6);
+    job.zdrop_en = core_ref_case_param(7);
+    job.zdrop = core_ref_case_param(8);
+    job.bonus = core_ref_case_param(9);
+    job.traceback = core_ref_case_param(10);
+    job.m = core_ref_case_param(11);
+    job.n = core_ref_case_param(12);
+    job.query = new[job.m];
+    job.target = new[job.n];
+    foreach (job.query[k]) job.query[k] = core_ref_case_query(k);
+    foreach (job.target[k]) job.target[k] = core_ref_case_target(k);
+    for (int a = 0; a < ALPHA; a++)
+      for (int b = 0; b < ALPHA; b++) job.sub[a*ALPHA+b] = core_ref_case_sub(a, b);
+    hold_profile(job, 1);
+    return job;
+  endfunction
+
+  // Find the case folder from the run folder of either simulator
+  function automatic void find_case_folder();
+    string candidates[5] = '{"dv/tests/cases", "../dv/tests/cases", "../../dv/tests/cases",
+                             "../../../dv/tests/cases", "../../../../dv/tests/cases"};
+    if ($value$plusargs("cases=%s", case_folder)) return;
+    foreach (candidates[k]) begin
+      int handle = $fopen({candidates[k], "/model_global_ca_vs_a.txt"}, "r");
+      if (handle != 0) begin
+        $fclose(handle);
+        case_folder = candidates[k];
+        return;
+      end
+    end
+    finish_fail("case folder dv/tests/cases not found; give +cases=DIR");
+  endfunction
+
+  // Spread random jobs over the leaders of the current partition
+  function automatic void add_random_jobs(int count);
+    for (int a = 0; a < ARRAYS; a++)
+      if (is_leader[a]) for (int k = 0; k < count; k++) add_job(random_job(width_of[a]), a);
+  endfunction
+
+  // Tests
+  task automatic test_random(int value, int count, string label);
+    set_partition(value);
+    add_random_jobs(count);
+    run_phase(label);
+  endtask
+
+  task automatic test_directed();
+    string model_cases[12] = '{
+        "model_global_ca_vs_a.txt",
+        "model_local_a_vs_a.txt",
+        "model_zdrop_first_diagonal.txt",
+        "model_tie_same_diagonal.txt",
+        "model_tie_later_diagonal.txt",
+        "model_tie_end_bonus.txt",
+        "model_corner_square.txt",
+        "model_corner_tall.txt",
+        "model_target_longer.txt",
+        "model_query_longer.txt",
+        "model_protein_steering.txt",
+        "model_short_query_wide_band.txt"
+    };
+    string core_cases[6] = '{
+        "core_short_query_128.txt",
+        "core_corner_wide_128.txt",
+        "core_seam_local_128_low.txt",
+        "core_seam_local_128_high.txt",
+        "core_seam_local_128_long.txt",
+        "core_seam_local_256.txt"
+    };
+    job_item by_width[int][$];
+    int slot = 0;
+
+    find_case_folder();
+    foreach (model_cases[k]) begin
+      job_item job = case_job(model_cases[k]);
+      if (job != null) by_width[job.width].push_back(job);
+    end
+    foreach (core_cases[k]) begin
+      job_item job = case_job(core_cases[k]);
+      if (job != null) by_width[job.width].push_back(job);
+    end
+
+    // Band 64: the cases spread over four arrays, the first ones offered in reset,
+    // then back-to-back unrelated jobs on one array
+    layout(`RDS_PART_4X64);
+    if (by_width.exists(64))
+      for (int k = 0; k < by_width[64].size(); k++) begin
+        add_job(by_width[64][k], slot);
+        slot = (slot + 1) % ARRAYS;
+      end
+    for (int k = 0; k < 6; k++) begin
+      job_item job = random_job(64);
+      job.name = "back_to_back";
+      job.mode = k % 3;
+      job.zdrop_en = 0;
+      hold_profile(job, 0);
+      add_job(job, 3);
+    end
+    // Short jobs back to back while their results are held
+    for (int k = 0; k < 4; k++) begin
+      job_item job = random_job(64);
+      job.name = "result_held";
+      job.m = rng.range(1, 30);
+      job.n = rng.range(1, 30);
+      job.query = new[job.m];
+      job.target = new[job.n];
+      foreach (job.query[i]) job.query[i] = rng.below(4);
+      foreach (job.target[i]) job.target[i] = rng.below(4);
+      job.alphabet = `RDS_ALPHA_DNA2;
+      hold_profile(job, 0);
+      job.res_hold = 90;
+      add_job(job, 2);
+    end
+    release_reset();
+    run_phase("directed band 64");
+
+    // Band 128 on both pairs, with the seam cases
+    set_partition(`RDS_PART_2X128);
+    slot = 0;
+    if (by_width.exists(128))
+      for (int k = 0; k < by_width[128].size(); k++) begin
+        add_job(by_width[128][k], slot);
+        slot = 2 - slot;
+      end
+    run_phase("directed band 128");
+
+    // Band 256
+    set_partition(`RDS_PART_1X256);
+    if (by_width.exists(256))
+      for (int k = 0; k < by_width[256].size(); k++) add_job(by_width[256][k], 0);
+    run_phase("directed band 256");
+
+    // Each cover point of the plan must be reached
+    if (!cover_count.exists("zdrop fired")) report(null, "cover", "zdrop fired", "none");
+    if (!cover_count.exists("forced right run")) report(null, "cover", "forced right run", "none");
+    if (!cover_count.exists("forced down run")) report(null, "cover", "forced down run", "none");
+    if (!cover_count.exists("tie on anti-diagonal")) report(null, "cover", "tie on anti-diagonal", "none");
+    if (!cover_count.exists("tie with global maximum"))
+      report(null, "cover", "tie with global maximum", "none");
+  endtask
+
+  // Reset in the middle of jobs, then a job in the first cycle after reset
+  task automatic test_reset_mid();
+    int partitions[4] = '{`RDS_PART_4X64, `RDS_PART_2X128, `RDS_PART_1X256, `RDS_PART_128_64_64};
+    foreach (partitions[k]) begin
+      int cut;
+      set_partition(partitions[k]);
+      add_random_jobs(3);
+      cut = rng.range(50, 900);
+      $display("tb_core: [%0d] reset in %0d cycles", cycle, cut);
+      repeat (cut) control_edge();
+      reset_core(rng.range(1, 6));
+      add_random_jobs(2);
+      release_reset();
+      run_phase($sformatf("after reset %0d", k));
+    end
+  endtask
+
+  initial begin
+    string seed_text;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "core_random_64";
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = {"seed_", test_name};
+    void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("jobs=%d", jobs_per_leader));
+    void'($value$plusargs("max_len=%d", max_len));
+    void'($value$plusargs("holds=%d", holds));
+    void'($value$plusargs("trace_beats=%d", trace_beats));
+    // Draw job contents and handshake timing from separate streams, so that
+    // every simulator runs the same jobs
+    rng = new(seed_of(seed_name));
+    timing = new(seed_of({seed_name, "/timing"}));
+    $display("tb_core: test %s, seed %s", test_name, seed_name);
+
+    // Reset with the first jobs already offered
+    layout(`RDS_PART_4X64);
+    flush_all();
+    engine_on = 1'b1;
+    repeat (5) control_edge();
+
+    case (test_name)
+      "core_random_64": begin
+        add_random_jobs(jobs_per_leader > 0 ? jobs_per_leader : 16);
+        release_reset();
+        run_phase("4x64");
+      end
+      "core_random_128": begin
+        release_reset();
+        test_random(`RDS_PART_2X128, jobs_per_leader > 0 ? jobs_per_leader : 10, "2x128");
+        test_random(`RDS_PART_128_64_64, jobs_per_leader > 0 ? jobs_per_leader : 5, "128+64+64");
+        test_random(`RDS_PART_64_64_128, jobs_per_leader > 0 ? jobs_per_leader : 5, "64+64+128");
+      end
+      "core_random_256": begin
+        release_reset();
+        test_random(`RDS_PART_1X256, jobs_per_leader > 0 ? jobs_per_leader : 8, "1x256");
+      end
+      "core_directed": begin
+        test_directed();
+      end
+      "core_reset_mid": begin
+        add_random_jobs(1);
+        release_reset();
+        test_reset_mid();
+      end
+      default: finish_fail({"unknown test ", test_name});
+    endcase
+
+    foreach (cover_count[name]) $display("tb_core: cover %s: %0d", name, cover_count[name]);
+    if (jobs_checked == 0) finish_fail("no job was checked");
+    if (errors > 0) finish_fail("mismatches");
+    $display("tb_core: %0d jobs, %0d beats, %0d direction bytes checked in %0d cycles", jobs_checked,
+             beats_checked, bytes_checked, cycle);
+    $display("tb_core: PASS test=%s seed=%s", test_name, seed_name);
+    $finish;
+  end
+
+endmodule
