@@ -236,7 +236,6 @@ module rds_seq (
   always @(*) begin
     tag = {`RDS_TAG_W{1'b0}};
     tag[`RDS_TAG_JID] = jid_reg;
-    tag[`RDS_TAG_FIRST] = (l_reg == 18'sd2);
     tag[`RDS_TAG_LAST] = (l_reg == last_l_reg);
     tag[`RDS_TAG_D] = diag;
     tag[`RDS_TAG_LO] = lo_reg[`RDS_COORD_W-1:0];
