@@ -52,7 +52,9 @@ read_sdc $sdc_file
 # The default estimate adds a clock-tree latency at the registers, which the
 # ideal-clock report does not see, so port paths looked late by about 75 ps.
 set_layout_estimate -figures {latency 0}
-synthesize
+# The balanced goal leaves ripple adders in the PE lane loop, which miss by
+# 100 to 160 ps inside a full array. The speed goal costs about 15% area.
+synthesize -goal speed
 write_netlist $out_dir/$top.v
 
 # Write reports
