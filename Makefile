@@ -3,6 +3,8 @@
 RTL_DIR ?= rtl
 BUILD_DIR ?= build
 LINT_WAIVERS ?= rtl/lint/verilator.vlt
+# The RAM macros are black boxes in synthesis; lint reads their simulation models
+LINT_MODELS ?= -f dv/models/models.f
 TEST_LIST ?= dv/tests/tests.list
 KNOWN_ISSUES ?= dv/tests/known_issues.list
 COVERAGE_CONFIG ?= $(wildcard dv/tests/coverage.vlt)
@@ -41,8 +43,8 @@ lint:
 	$(if $(FILE_LISTS),,echo "lint: no file lists in $(RTL_DIR)";) \
 	$(foreach list,$(FILE_LISTS),\
 	  $(call check,lint-verilator-$(call top_of,$(list)),verilator --lint-only -Wall -I$(RTL_DIR) $(LINT_WAIVERS) \
-	    $(call list_flag,$(list)) $(list) --top-module $(call top_of,$(list))) \
-	  $(call check,lint-slang-$(call top_of,$(list)),slang -I $(RTL_DIR) $(call list_flag,$(list)) $(list) \
+	    $(call list_flag,$(list)) $(list) $(LINT_MODELS) --top-module $(call top_of,$(list))) \
+	  $(call check,lint-slang-$(call top_of,$(list)),slang -I $(RTL_DIR) $(call list_flag,$(list)) $(list) $(LINT_MODELS) \
 	    --top $(call top_of,$(list)))) \
 	exit $$status
 
