@@ -1,0 +1,294 @@
+// Queue manager checkers
+
+`include "rds_defs.vh"
+
+module rds_qmgr_chk (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [                   `RDS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic                                          s_axil_awvalid,
+    input logic                                          s_axil_awready,
+    input logic [                   `RDS_AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic                                          s_axil_wvalid,
+    input logic                                          s_axil_wready,
+    input logic                                          s_axil_bvalid,
+    input logic                                          s_axil_bready,
+    input logic [                   `RDS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic                                          s_axil_arvalid,
+    input logic                                          s_axil_arready,
+    input logic [                   `RDS_AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic                                          s_axil_rvalid,
+    input logic                                          s_axil_rready,
+    input logic                                          irq_o,
+    input logic                                          cfg_wr_valid_o,
+    input logic                                          cfg_wr_ready_i,
+    input logic                                          req_valid_o,
+    input logic                                          req_ready_i,
+    input logic [                    `RDS_AXI_ADDR_W-1:0] req_addr_o,
+    input logic [                                   15:0] req_len_o,
+    input logic                                          rsp_valid_i,
+    input logic                                          rsp_ready_o,
+    input logic [                    `RDS_NUM_ARRAYS-1:0] pick_valid_o,
+    input logic [                    `RDS_NUM_ARRAYS-1:0] pick_ready_i,
+    input logic [                        `RDS_DESC_W-1:0] pick_desc_o,
+    input logic [                         `RDS_CTX_W-1:0] pick_ctx_o,
+    input logic [                    `RDS_NUM_ARRAYS-1:0] disp_valid_i,
+    input logic                                          done_valid_i,
+    input logic [                       `RDS_QUEUE_W-1:0] done_queue_i,
+    input logic [                    `RDS_NUM_QUEUES-1:0] eligible,
+    input logic [                    `RDS_NUM_QUEUES-1:0] pick,
+    input logic [                  `RDS_NUM_QUEUES*2-1:0] queue_leader,
+    input logic [                    `RDS_NUM_ARRAYS-1:0] leader_mask,
+    input logic                                          part_pending
+);
+
+  // Register port handshakes
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                                             !s_axil_bvalid && !s_axil_rvalid && !irq_o)
+  else $error("rds_qmgr: register port active in reset");
+
+  a_write_together :
+  assert property (@(posedge clk) s_axil_awready == s_axil_wready)
+  else $error("rds_qmgr: write address and data accepted apart");
+
+  a_write_needs_both :
+  assert property (@(posedge clk) s_axil_awready |-> s_axil_awvalid && s_axil_wvalid)
+  else $error("rds_qmgr: write accepted without address and data");
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |-> !s_axil_bvalid)
+  else $error("rds_qmgr: write accepted while a response waits");
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> !s_axil_rvalid)
+  else $error("rds_qmgr: read accepted while a response waits");
+
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
+  else $error("rds_qmgr: write response dropped before it was taken");
+
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+  else $error("rds_qmgr: read response changed before it was taken");
+
+  a_bvalid_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |=> s_axil_bvalid)
+  else $error("rds_qmgr: no write response the cycle after the write");
+
+  a_rvalid_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |=> s_axil_rvalid)
+  else $error("rds_qmgr: no read response the cycle after the read");
+
+  a_staging_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_wr_valid_o && !cfg_wr_ready_i |-> !s_axil_awready)
+  else $error("rds_qmgr: staging write accepted while the profile unit stalls it");
+
+  // Descriptor read requests
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_addr_o))
+  else $error("rds_qmgr: descriptor request changed before it was taken");
+
+  a_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_o |-> req_len_o == `RDS_DESC_BYTES && req_addr_o[5:0] == 6'd0)
+  else $error("rds_qmgr: descriptor request of %0d bytes at %h", req_len_o, req_addr_o);
+
+  // Picks to the group leaders
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_valid_o))
+  else $error("rds_qmgr: descriptor offered to several leaders");
+
+  a_pick_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_valid_o & ~leader_mask) == '0)
+  else $error("rds_qmgr: descriptor offered to an array that leads no group");
+
+  a_pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pick_valid_o & ~pick_ready_i) != '0 |=>
+      pick_valid_o == $past(pick_valid_o) && $stable(pick_desc_o) && $stable(pick_ctx_o))
+  else $error("rds_qmgr: offered descriptor changed before it was taken");
+
+  // A pick only for an eligible queue of the picking group
+  genvar q;
+  generate
+    for (q = 0; q < `RDS_NUM_QUEUES; q = q + 1) begin : g_queue
+      a_pick_eligible :
+      assert property (@(posedge clk) disable iff (!rst_n) pick[q] |-> eligible[q] && !part_pending)
+      else $error("rds_qmgr: queue %0d picked while not eligible", q);
+
+      a_pick_group :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pick[q] |-> leader_mask[queue_leader[q*2+:2]])
+      else $error("rds_qmgr: queue %0d picked for an array that leads no group", q);
+    end
+  endgenerate
+
+  a_pick_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(pick) <= `RDS_NUM_ARRAYS)
+  else $error("rds_qmgr: more picks than groups in one cycle");
+
+  // Cover the main events
+  c_pick :
+  cover property (@(posedge clk) disable iff (!rst_n) pick != '0);
+
+  c_dispatch :
+  cover property (@(posedge clk) disable iff (!rst_n) disp_valid_i != '0);
+
+  c_done :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid_i);
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_o);
+
+endmodule
+
+// Completion bookkeeping of one queue
+module rds_qmgr_queue_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         pick_i,
+    input logic                         eligible_o,
+    input logic                         done_valid_i,
+    input logic [       `RDS_IDX_W-1:0] done_seq_i,
+    input logic                         done_err_i,
+    input logic                         done_trap_i,
+    input logic                         visible_o,
+    input logic                         irq_clear_o,
+    input logic [       `RDS_IDX_W-1:0] cpl_prod_reg,
+    input logic [       `RDS_IDX_W-1:0] squash_seq_reg,
+    input logic [                  4:0] flight_reg,
+    input logic [`RDS_QSTATE_W-1:0] state_reg,
+    input logic                         early_valid_reg,
+    input logic [       `RDS_IDX_W-1:0] early_seq_reg
+);
+
+  localparam int IDX_W = `RDS_IDX_W;
+
+  logic [IDX_W-1:0] done_from_squash;
+  logic done_squashed;
+  logic done_ok;
+  assign done_from_squash = done_seq_i - squash_seq_reg;
+  assign done_squashed = (state_reg == `RDS_QSTATE_HALTING) && !done_from_squash[IDX_W-1];
+  assign done_ok = done_valid_i && !done_err_i && !done_squashed;
+
+  // Remember one early trap record, as the result writer may return it ahead
+  logic early_ok_reg;
+  logic [IDX_W-1:0] early_ok_seq_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || irq_clear_o) begin
+      early_ok_reg <= 1'b0;
+      early_ok_seq_reg <= '0;
+    end else if (done_ok && done_seq_i != cpl_prod_reg && done_trap_i) begin
+      early_ok_reg <= 1'b1;
+      early_ok_seq_reg <= done_seq_i;
+    end else if (visible_o && early_ok_reg && early_ok_seq_reg == cpl_prod_reg) begin
+      early_ok_reg <= 1'b0;
+    end
+  end
+
+  // A pick only for an eligible queue
+  a_pick_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_i |-> eligible_o)
+  else $error("rds_qmgr: queue picked while not eligible");
+
+  // Completions in order: the producer index moves by one, past a record that returned OKAY
+  a_prod_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !$past(irq_clear_o) |->
+      cpl_prod_reg == $past(cpl_prod_reg) || cpl_prod_reg == $past(cpl_prod_reg) + 1'b1)
+  else $error("rds_qmgr: completion producer index jumped from %0d to %0d", $past(cpl_prod_reg),
+              cpl_prod_reg);
+
+  a_prod_after_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    visible_o |-> (done_ok && done_seq_i == cpl_prod_reg) ||
+                  (early_ok_reg && early_ok_seq_reg == cpl_prod_reg))
+  else $error("rds_qmgr: record %0d made visible without its OKAY", cpl_prod_reg);
+
+  // Jobs in flight never wrap
+  a_flight_range :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_reg <= 5'd16)
+  else $error("rds_qmgr: %0d jobs in flight on one queue", flight_reg);
+
+  a_early_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_ok && done_trap_i && done_seq_i != cpl_prod_reg |-> !early_valid_reg ||
+      early_seq_reg == done_seq_i)
+  else $error("rds_qmgr: second early trap record %0d while %0d waits", done_seq_i, early_seq_reg);
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg <= `RDS_QSTATE_DRAINING)
+  else $error("rds_qmgr: queue state %0d", state_reg);
+
+  c_early_record :
+  cover property (@(posedge clk) disable iff (!rst_n) early_valid_reg && visible_o);
+
+  c_halted :
+  cover property (@(posedge clk) disable iff (!rst_n) state_reg == `RDS_QSTATE_HALTED);
+
+endmodule
+
+bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .irq_o         (irq_o),
+    .cfg_wr_valid_o(cfg_wr_valid_o),
+    .cfg_wr_ready_i(cfg_wr_ready_i),
+    .req_valid_o   (req_valid_o),
+    .req_ready_i   (req_ready_i),
+    .req_addr_o    (req_addr_o),
+    .req_len_o     (req_len_o),
+    .rsp_valid_i   (rsp_valid_i),
+    .rsp_ready_o   (rsp_ready_o),
+    .pick_valid_o  (pick_valid_o),
+    .pick_ready_i  (pick_ready_i),
+    .pick_desc_o   (pick_desc_o),
+    .pick_ctx_o    (pick_ctx_o),
+    .disp_valid_i  (disp_valid_i),
+    .done_valid_i  (done_valid_i),
+    .done_queue_i  (done_queue_i),
+    .eligible      (eligible),
+    .pick          (pick),
+    .queue_leader  (queue_leader),
+    .leader_mask   (leader_mask),
+    .part_pending  (part_pending)
+);
+
+bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pick_i         (pick_i),
+    .eligible_o     (eligible_o),
+    .done_valid_i   (done_valid_i),
+    .done_seq_i     (done_seq_i),
+    .done_err_i     (done_err_i),
+    .done_trap_i    (done_trap_i),
+    .visible_o      (visible_o),
+    .irq_clear_o    (irq_clear_o),
+    .cpl_prod_reg   (cpl_prod_reg),
+    .squash_seq_reg (squash_seq_reg),
+    .flight_reg     (flight_reg),
+    .state_reg      (state_reg),
+    .early_valid_reg(early_valid_reg),
+    .early_seq_reg  (early_seq_reg)
+);

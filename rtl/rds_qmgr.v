@@ -1,0 +1,280 @@
+// Register block and queue manager
+
+`include "rds_defs.vh"
+
+module rds_qmgr (
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    // AXI4-Lite slave
+    input  wire [                 `RDS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                                  2:0] s_axil_awprot,
+    input  wire                                         s_axil_awvalid,
+    output wire                                         s_axil_awready,
+    input  wire [                 `RDS_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                                  3:0] s_axil_wstrb,
+    input  wire                                         s_axil_wvalid,
+    output wire                                         s_axil_wready,
+    output wire [                                  1:0] s_axil_bresp,
+    output wire                                         s_axil_bvalid,
+    input  wire                                         s_axil_bready,
+    input  wire [                 `RDS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                                  2:0] s_axil_arprot,
+    input  wire                                         s_axil_arvalid,
+    output wire                                         s_axil_arready,
+    output wire [                 `RDS_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                                  1:0] s_axil_rresp,
+    output wire                                         s_axil_rvalid,
+    input  wire                                         s_axil_rready,
+    output wire                                         irq_o,
+    // Profile staging port
+    output wire                                         cfg_wr_valid_o,
+    input  wire                                         cfg_wr_ready_i,
+    output wire [                 `RDS_AXIL_ADDR_W-1:0] cfg_addr_o,
+    output wire [                 `RDS_AXIL_DATA_W-1:0] cfg_wdata_o,
+    output wire                                         cfg_rd_valid_o,
+    output wire [                 `RDS_AXIL_ADDR_W-1:0] cfg_rd_addr_o,
+    input  wire                                         cfg_rd_ready_i,
+    input  wire [                 `RDS_AXIL_DATA_W-1:0] cfg_rdata_i,
+    input  wire                                         publish_reject_i,
+    // Descriptor reads
+    output wire                                         req_valid_o,
+    input  wire                                         req_ready_i,
+    output wire [                  `RDS_AXI_ADDR_W-1:0] req_addr_o,
+    output wire [                                 15:0] req_len_o,
+    input  wire                                         rsp_valid_i,
+    output wire                                         rsp_ready_o,
+    input  wire [                  `RDS_AXI_DATA_W-1:0] rsp_data_i,
+    input  wire                                         rsp_err_i,
+    input  wire                                         rsp_last_i,
+    // Picks and dispatch answers
+    output wire [                  `RDS_NUM_ARRAYS-1:0] pick_valid_o,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] pick_ready_i,
+    output wire [                      `RDS_DESC_W-1:0] pick_desc_o,
+    output wire [                       `RDS_CTX_W-1:0] pick_ctx_o,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] disp_valid_i,
+    input  wire [      `RDS_NUM_ARRAYS*`RDS_DISP_W-1:0] disp_status_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] disp_cause_i,
+    input  wire [                `RDS_NUM_ARRAYS*2-1:0] disp_band_i,
+    // Completions
+    input  wire                                         done_valid_i,
+    input  wire [                     `RDS_QUEUE_W-1:0] done_queue_i,
+    input  wire [                       `RDS_IDX_W-1:0] done_seq_i,
+    input  wire                                         done_err_i,
+    input  wire                                         done_trap_i,
+    input  wire [                     `RDS_CAUSE_W-1:0] done_cause_i,
+    input  wire                                         done_last_ok_i,
+    input  wire [                      `RDS_DIAG_W-1:0] done_last_d_i,
+    input  wire [                     `RDS_SCORE_W-1:0] done_score_i,
+    input  wire [                       `RDS_IDX_W-1:0] done_index_i,
+    output wire [     `RDS_NUM_QUEUES*`RDS_QBASE_W-1:0] cpl_base_o,
+    output wire [`RDS_NUM_QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size_o,
+    output wire [                  `RDS_NUM_QUEUES-1:0] squash_o,
+    output wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_o,
+    // Partition and statistics
+    output wire [                      `RDS_PART_W-1:0] part_o,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] array_idle_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] busy_cycle_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] cells_valid_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_SCORE_W-1:0] cells_i
+);
+
+  localparam integer QUEUES = `RDS_NUM_QUEUES;
+  localparam integer ARRAYS = `RDS_NUM_ARRAYS;
+  localparam integer IDX_W = `RDS_IDX_W;
+  localparam integer BASE_W = `RDS_QBASE_W;
+  localparam integer LOG2_W = `RDS_QRING_LOG2_W;
+  localparam integer DATA_W = `RDS_AXIL_DATA_W;
+
+  wire queue_wr_en;
+  wire [`RDS_QUEUE_W-1:0] queue_wr_sel;
+  wire [`RDS_QREG_W-1:0] queue_wr_offset;
+  wire [DATA_W-1:0] queue_wr_data;
+  wire [`RDS_QUEUE_W-1:0] queue_rd_sel;
+  wire [`RDS_QREG_W-1:0] queue_rd_offset;
+  wire [QUEUES*DATA_W-1:0] queue_rd_data;
+  wire block_enable;
+  wire [`RDS_PART_W-1:0] part_current;
+  wire [`RDS_PART_W-1:0] part_effective;
+  wire part_pending;
+  wire pick_idle;
+
+  wire [QUEUES-1:0] eligible;
+  wire [QUEUES*2-1:0] queue_leader;
+  wire [QUEUES*IDX_W-1:0] fetch_index;
+  wire [QUEUES*IDX_W-1:0] fetch_seq;
+  wire [QUEUES*BASE_W-1:0] desc_base;
+  wire [QUEUES*IDX_W-1:0] desc_slot;
+  wire [QUEUES-1:0] queue_busy;
+  wire [QUEUES-1:0] visible;
+  wire [QUEUES-1:0] irq_set;
+  wire [QUEUES-1:0] irq_clear;
+  wire [QUEUES-1:0] ignored;
+  wire [QUEUES-1:0] pick;
+  wire [QUEUES-1:0] disp_valid;
+  wire [QUEUES*`RDS_DISP_W-1:0] disp_status;
+  wire [QUEUES*`RDS_CAUSE_W-1:0] disp_cause;
+  wire [QUEUES*IDX_W-1:0] disp_index;
+  wire [QUEUES*IDX_W-1:0] disp_seq;
+  wire [QUEUES*2-1:0] disp_band;
+  wire [QUEUES-1:0] desc_drop;
+
+  // Group leaders of the partition in force
+  wire join01 = part_current[`RDS_PART_JOIN01];
+  wire join23 = part_current[`RDS_PART_JOIN23];
+  wire joinall = part_current[`RDS_PART_JOINALL];
+  wire [ARRAYS-1:0] leader_mask = {!join23 && !joinall, !joinall, !join01 && !joinall, 1'b1};
+
+  // Every group is empty, so the partition may switch
+  wire drain_done = pick_idle && (&array_idle_i) && (&(pick_ready_i | ~leader_mask));
+
+  rds_qmgr_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .queue_wr_en_o    (queue_wr_en),
+      .queue_wr_sel_o   (queue_wr_sel),
+      .queue_wr_offset_o(queue_wr_offset),
+      .queue_wr_data_o  (queue_wr_data),
+      .queue_rd_sel_o   (queue_rd_sel),
+      .queue_rd_offset_o(queue_rd_offset),
+      .queue_rd_data_i  (queue_rd_data[queue_rd_sel*DATA_W+:DATA_W]),
+      .cfg_wr_valid_o   (cfg_wr_valid_o),
+      .cfg_wr_ready_i   (cfg_wr_ready_i),
+      .cfg_addr_o       (cfg_addr_o),
+      .cfg_wdata_o      (cfg_wdata_o),
+      .cfg_rd_valid_o   (cfg_rd_valid_o),
+      .cfg_rd_addr_o    (cfg_rd_addr_o),
+      .cfg_rd_ready_i   (cfg_rd_ready_i),
+      .cfg_rdata_i      (cfg_rdata_i),
+      .irq_set_i        (irq_set),
+      .irq_clear_i      (irq_clear),
+      .visible_i        (visible),
+      .ignored_i        (|ignored),
+      .busy_cycle_i     (busy_cycle_i),
+      .cells_valid_i    (cells_valid_i),
+      .cells_i          (cells_i),
+      .publish_reject_i (publish_reject_i),
+      .array_idle_i     (array_idle_i),
+      .flight_idle_i    (!(|queue_busy)),
+      .drain_done_i     (drain_done),
+      .enable_o         (block_enable),
+      .part_o           (part_current),
+      .part_effective_o (part_effective),
+      .part_pending_o   (part_pending),
+      .irq_o            (irq_o)
+  );
+
+  genvar q;
+  generate
+    for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
+      rds_qmgr_queue #(
+          .QUEUE(q)
+      ) u_queue (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .block_enable_i(block_enable),
+          .part_i        (part_effective),
+          .wr_en_i       (queue_wr_en && (queue_wr_sel == q)),
+          .wr_offset_i   (queue_wr_offset),
+          .wr_data_i     (queue_wr_data),
+          .rd_offset_i   (queue_rd_offset),
+          .rd_data_o     (queue_rd_data[q*DATA_W+:DATA_W]),
+          .pick_i        (pick[q]),
+          .disp_valid_i  (disp_valid[q]),
+          .disp_status_i (disp_status[q*`RDS_DISP_W+:`RDS_DISP_W]),
+          .disp_cause_i  (disp_cause[q*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
+          .disp_index_i  (disp_index[q*IDX_W+:IDX_W]),
+          .disp_seq_i    (disp_seq[q*IDX_W+:IDX_W]),
+          .disp_band_i   (disp_band[q*2+:2]),
+          .desc_drop_i   (desc_drop[q]),
+          .done_valid_i  (done_valid_i && (done_queue_i == q)),
+          .done_seq_i    (done_seq_i),
+          .done_err_i    (done_err_i),
+          .done_trap_i   (done_trap_i),
+          .done_cause_i  (done_cause_i),
+          .done_last_ok_i(done_last_ok_i),
+          .done_last_d_i (done_last_d_i),
+          .done_score_i  (done_score_i),
+          .done_index_i  (done_index_i),
+          .eligible_o    (eligible[q]),
+          .leader_o      (queue_leader[q*2+:2]),
+          .fetch_index_o (fetch_index[q*IDX_W+:IDX_W]),
+          .fetch_seq_o   (fetch_seq[q*IDX_W+:IDX_W]),
+          .desc_base_o   (desc_base[q*BASE_W+:BASE_W]),
+          .desc_slot_o   (desc_slot[q*IDX_W+:IDX_W]),
+          .cpl_base_o    (cpl_base_o[q*BASE_W+:BASE_W]),
+          .cpl_size_o    (cpl_size_o[q*LOG2_W+:LOG2_W]),
+          .squash_o      (squash_o[q]),
+          .squash_seq_o  (squash_seq_o[q*IDX_W+:IDX_W]),
+          .busy_o        (queue_busy[q]),
+          .visible_o     (visible[q]),
+          .irq_set_o     (irq_set[q]),
+          .irq_clear_o   (irq_clear[q]),
+          .ignored_o     (ignored[q])
+      );
+    end
+  endgenerate
+
+  // Picks stop while a partition change drains
+  rds_qmgr_pick u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pick_enable_i (!part_pending),
+      .leader_mask_i (leader_mask),
+      .eligible_i    (eligible),
+      .queue_leader_i(queue_leader),
+      .fetch_index_i (fetch_index),
+      .fetch_seq_i   (fetch_seq),
+      .desc_base_i   (desc_base),
+      .desc_slot_i   (desc_slot),
+      .squash_i      (squash_o),
+      .squash_seq_i  (squash_seq_o),
+      .pick_o        (pick),
+      .idle_o        (pick_idle),
+      .req_valid_o   (req_valid_o),
+      .req_ready_i   (req_ready_i),
+      .req_addr_o    (req_addr_o),
+      .req_len_o     (req_len_o),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_ready_o   (rsp_ready_o),
+      .rsp_data_i    (rsp_data_i),
+      .rsp_err_i     (rsp_err_i),
+      .rsp_last_i    (rsp_last_i),
+      .pick_valid_o  (pick_valid_o),
+      .pick_ready_i  (pick_ready_i),
+      .pick_desc_o   (pick_desc_o),
+      .pick_ctx_o    (pick_ctx_o),
+      .disp_valid_i  (disp_valid_i),
+      .disp_status_i (disp_status_i),
+      .disp_cause_i  (disp_cause_i),
+      .disp_band_i   (disp_band_i),
+      .disp_valid_o  (disp_valid),
+      .disp_status_o (disp_status),
+      .disp_cause_o  (disp_cause),
+      .disp_index_o  (disp_index),
+      .disp_seq_o    (disp_seq),
+      .disp_band_o   (disp_band),
+      .desc_drop_o   (desc_drop)
+  );
+
+  assign part_o = part_current;
+
+endmodule

@@ -1,0 +1,604 @@
+// Queue state and rings
+
+`include "rds_defs.vh"
+
+module rds_qmgr_queue #(
+    parameter integer QUEUE = 0
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         block_enable_i,
+    input  wire [      `RDS_PART_W-1:0] part_i,
+    input  wire                         wr_en_i,
+    input  wire [      `RDS_QREG_W-1:0] wr_offset_i,
+    input  wire [ `RDS_AXIL_DATA_W-1:0] wr_data_i,
+    input  wire [      `RDS_QREG_W-1:0] rd_offset_i,
+    output reg  [ `RDS_AXIL_DATA_W-1:0] rd_data_o,
+    input  wire                         pick_i,
+    input  wire                         disp_valid_i,
+    input  wire [      `RDS_DISP_W-1:0] disp_status_i,
+    input  wire [     `RDS_CAUSE_W-1:0] disp_cause_i,
+    input  wire [       `RDS_IDX_W-1:0] disp_index_i,
+    input  wire [       `RDS_IDX_W-1:0] disp_seq_i,
+    input  wire [                  1:0] disp_band_i,
+    input  wire                         desc_drop_i,
+    input  wire                         done_valid_i,
+    input  wire [       `RDS_IDX_W-1:0] done_seq_i,
+    input  wire                         done_err_i,
+    input  wire                         done_trap_i,
+    input  wire [     `RDS_CAUSE_W-1:0] done_cause_i,
+    input  wire                         done_last_ok_i,
+    input  wire [      `RDS_DIAG_W-1:0] done_last_d_i,
+    input  wire [     `RDS_SCORE_W-1:0] done_score_i,
+    input  wire [       `RDS_IDX_W-1:0] done_index_i,
+    output wire                         eligible_o,
+    output wire [                  1:0] leader_o,
+    output wire [       `RDS_IDX_W-1:0] fetch_index_o,
+    output wire [       `RDS_IDX_W-1:0] fetch_seq_o,
+    output wire [     `RDS_QBASE_W-1:0] desc_base_o,
+    output wire [       `RDS_IDX_W-1:0] desc_slot_o,
+    output wire [     `RDS_QBASE_W-1:0] cpl_base_o,
+    output wire [`RDS_QRING_LOG2_W-1:0] cpl_size_o,
+    output wire                         squash_o,
+    output wire [       `RDS_IDX_W-1:0] squash_seq_o,
+    output wire                         busy_o,
+    output wire                         visible_o,
+    output wire                         irq_set_o,
+    output wire                         irq_clear_o,
+    output wire                         ignored_o
+);
+
+  localparam integer BASE_W = `RDS_QBASE_W;
+  localparam integer IDX_W = `RDS_IDX_W;
+  localparam integer FLIGHT_W = 5;
+  localparam integer LOG2_W = `RDS_QRING_LOG2_W;
+  localparam integer COUNT_W = `RDS_COALESCE_COUNT_W;
+  localparam integer TIMER_W = `RDS_COALESCE_TIMER_W;
+  localparam [1:0] HOME_RESET = QUEUE[1:0];
+
+  // Registers
+  reg [BASE_W-1:0] desc_base_reg;
+  reg [BASE_W-1:0] desc_base_next;
+  reg [BASE_W-1:0] cpl_base_reg;
+  reg [BASE_W-1:0] cpl_base_next;
+  reg [LOG2_W-1:0] desc_size_reg;
+  reg [LOG2_W-1:0] desc_size_next;
+  reg [LOG2_W-1:0] cpl_size_reg;
+  reg [LOG2_W-1:0] cpl_size_next;
+  reg [IDX_W-1:0] desc_prod_reg;
+  reg [IDX_W-1:0] desc_prod_next;
+  reg [IDX_W-1:0] fetch_index_reg;
+  reg [IDX_W-1:0] fetch_index_next;
+  reg [IDX_W-1:0] fetch_seq_reg;
+  reg [IDX_W-1:0] fetch_seq_next;
+  reg [IDX_W-1:0] cpl_prod_reg;
+  reg [IDX_W-1:0] cpl_prod_next;
+  reg [IDX_W-1:0] cpl_cons_reg;
+  reg [IDX_W-1:0] cpl_cons_next;
+  reg enable_reg;
+  reg enable_next;
+  reg [`RDS_QSTATE_W-1:0] state_reg;
+  reg [`RDS_QSTATE_W-1:0] state_next;
+  reg parked_reg;
+  reg parked_next;
+  reg [1:0] parked_band_reg;
+  reg [1:0] parked_band_next;
+  reg steer_pending_reg;
+  reg steer_pending_next;
+  reg ignored_reg;
+  reg ignored_next;
+  reg [1:0] steer_reg;
+  reg [1:0] steer_next;
+  reg [1:0] home_reg;
+  reg [1:0] home_next;
+  reg [COUNT_W-1:0] coalesce_count_reg;
+  reg [COUNT_W-1:0] coalesce_count_next;
+  reg [TIMER_W-1:0] coalesce_timer_reg;
+  reg [TIMER_W-1:0] coalesce_timer_next;
+  reg [COUNT_W-1:0] visible_count_reg;
+  reg [COUNT_W-1:0] visible_count_next;
+  reg [TIMER_W-1:0] wait_cycles_reg;
+  reg [TIMER_W-1:0] wait_cycles_next;
+  reg [`RDS_CAUSE_W-1:0] trap_cause_reg;
+  reg [`RDS_CAUSE_W-1:0] trap_cause_next;
+  reg trap_last_ok_reg;
+  reg trap_last_ok_next;
+  reg trap_failed_reg;
+  reg trap_failed_next;
+  reg [IDX_W-1:0] trap_index_reg;
+  reg [IDX_W-1:0] trap_index_next;
+  reg [`RDS_DIAG_W-1:0] trap_last_d_reg;
+  reg [`RDS_DIAG_W-1:0] trap_last_d_next;
+  reg [IDX_W-1:0] trap_seq_reg;
+  reg [IDX_W-1:0] trap_seq_next;
+  reg [`RDS_SCORE_W-1:0] trap_score_reg;
+  reg [`RDS_SCORE_W-1:0] trap_score_next;
+  reg [IDX_W-1:0] squash_seq_reg;
+  reg [IDX_W-1:0] squash_seq_next;
+  reg early_valid_reg;
+  reg early_valid_next;
+  reg [IDX_W-1:0] early_seq_reg;
+  reg [IDX_W-1:0] early_seq_next;
+  reg [FLIGHT_W-1:0] flight_reg;
+  reg [FLIGHT_W-1:0] flight_next;
+
+  reg advance;
+  reg enter_halted;
+  reg ignored_pulse;
+  reg reset_cmd;
+  reg coalesce_fire;
+
+  // Squash range covers every sequence number from squash_seq_reg onward
+  wire squashing = (state_reg == `RDS_QSTATE_HALTING);
+  wire [IDX_W-1:0] done_from_squash = done_seq_i - squash_seq_reg;
+  wire [IDX_W-1:0] disp_from_squash = disp_seq_i - squash_seq_reg;
+  wire [IDX_W-1:0] early_from_squash = early_seq_reg - squash_seq_reg;
+  wire done_squashed = squashing && !done_from_squash[IDX_W-1];
+  wire disp_squashed = squashing && !disp_from_squash[IDX_W-1];
+
+  // Group leader and band width of a home array
+  function [1:0] group_leader;
+    input [1:0] home;
+    input [`RDS_PART_W-1:0] part;
+    begin
+      group_leader = home;
+      if (part[`RDS_PART_JOINALL] || (!home[1] && part[`RDS_PART_JOIN01])) begin
+        group_leader = 2'd0;
+      end else if (home[1] && part[`RDS_PART_JOIN23]) begin
+        group_leader = 2'd2;
+      end
+    end
+  endfunction
+
+  function [1:0] group_band;
+    input upper_pair;
+    input [`RDS_PART_W-1:0] part;
+    begin
+      group_band = `RDS_BAND_64;
+      if (part[`RDS_PART_JOINALL]) begin
+        group_band = `RDS_BAND_256;
+      end else if (upper_pair ? part[`RDS_PART_JOIN23] : part[`RDS_PART_JOIN01]) begin
+        group_band = `RDS_BAND_128;
+      end
+    end
+  endfunction
+
+  wire [1:0] home_band = group_band(home_reg[1], part_i);
+
+  // Keep the leader in a register, off the pick path
+  // It lags a partition change by one cycle, which is harmless because no
+  // group picks while the change is pending. It also lags a move of the home
+  // array by one cycle, and the queue is not eligible in that cycle.
+  reg [1:0] leader_reg;
+  reg [1:0] leader_home_reg;
+
+  // Count picks a cycle late, also off the pick path
+  reg pick_reg;
+  wire empty = (flight_reg == {FLIGHT_W{1'b0}}) && !pick_reg;
+
+  // Free completion slot
+  // The test is registered and lags a cycle. A stale verdict only delays a
+  // pick, except in the cycle after a pick of this queue, which is blocked.
+  wire [IDX_W-1:0] cpl_used = fetch_seq_reg - cpl_cons_reg;
+  wire [IDX_W-1:0] cpl_room_mask = ({IDX_W{1'b1}} << cpl_size_reg);
+  wire cpl_free = ((cpl_used & cpl_room_mask) == {IDX_W{1'b0}});
+  reg cpl_free_reg;
+
+  wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !parked_reg && !steer_pending_reg &&
+      (leader_home_reg == home_reg) && !pick_reg;
+  assign eligible_o = block_enable_i && queue_ready && (desc_prod_reg != fetch_index_reg) &&
+      cpl_free_reg;
+
+  // Control write decode
+  wire write_ctrl = wr_en_i && (wr_offset_i == `RDS_QREG_CTRL);
+  wire [2:0] commands = {
+    wr_data_i[`RDS_QCTRL_RESET], wr_data_i[`RDS_QCTRL_SKIP], wr_data_i[`RDS_QCTRL_RESUME]
+  };
+  wire several_commands = (commands[0] && commands[1]) || (commands[0] && commands[2]) ||
+      (commands[1] && commands[2]);
+  wire write_enable = wr_data_i[`RDS_QCTRL_ENABLE];
+  wire ring_write = wr_en_i && ((wr_offset_i == `RDS_QREG_DESC_BASE_LO) ||
+      (wr_offset_i == `RDS_QREG_DESC_BASE_HI) || (wr_offset_i == `RDS_QREG_CPL_BASE_LO) ||
+      (wr_offset_i == `RDS_QREG_CPL_BASE_HI) || (wr_offset_i == `RDS_QREG_RING_SIZE));
+  wire queue_idle = (state_reg == `RDS_QSTATE_IDLE);
+
+  always @* begin
+    desc_base_next      = desc_base_reg;
+    cpl_base_next       = cpl_base_reg;
+    desc_size_next      = desc_size_reg;
+    cpl_size_next       = cpl_size_reg;
+    desc_prod_next      = desc_prod_reg;
+    fetch_index_next    = fetch_index_reg;
+    fetch_seq_next      = fetch_seq_reg;
+    cpl_prod_next       = cpl_prod_reg;
+    cpl_cons_next       = cpl_cons_reg;
+    enable_next         = enable_reg;
+    state_next          = state_reg;
+    parked_next         = parked_reg;
+    parked_band_next    = parked_band_reg;
+    steer_pending_next  = steer_pending_reg;
+    ignored_next        = ignored_reg;
+    steer_next          = steer_reg;
+    home_next           = home_reg;
+    coalesce_count_next = coalesce_count_reg;
+    coalesce_timer_next = coalesce_timer_reg;
+    visible_count_next  = visible_count_reg;
+    wait_cycles_next    = wait_cycles_reg;
+    trap_cause_next     = trap_cause_reg;
+    trap_last_ok_next   = trap_last_ok_reg;
+    trap_failed_next    = trap_failed_reg;
+    trap_index_next     = trap_index_reg;
+    trap_last_d_next    = trap_last_d_reg;
+    trap_seq_next       = trap_seq_reg;
+    trap_score_next     = trap_score_reg;
+    squash_seq_next     = squash_seq_reg;
+    early_valid_next    = early_valid_reg;
+    early_seq_next      = early_seq_reg;
+    flight_next         = flight_reg;
+    advance             = 1'b0;
+    enter_halted        = 1'b0;
+    ignored_pulse       = 1'b0;
+    reset_cmd           = 1'b0;
+    coalesce_fire       = 1'b0;
+
+    // Take the pick a cycle late, off the pick path
+    // A rollback in the cycle of the pick has put the queue in halting, and
+    // the squashed pick must not move the indices again.
+    if (pick_reg && !squashing) begin
+      fetch_index_next = fetch_index_reg + 1'b1;
+      fetch_seq_next   = fetch_seq_reg + 1'b1;
+    end
+
+    // Count jobs in flight
+    flight_next = flight_reg + {{(FLIGHT_W - 1) {1'b0}}, pick_reg} -
+        {{(FLIGHT_W - 1) {1'b0}}, done_valid_i} - {{(FLIGHT_W - 1) {1'b0}}, desc_drop_i} -
+        {{(FLIGHT_W - 1) {1'b0}}, disp_valid_i && (disp_status_i == `RDS_DISP_PARKED)};
+
+    // Make an early trap record visible once its turn comes
+    if (early_valid_reg && (early_seq_reg == cpl_prod_reg)) begin
+      advance          = 1'b1;
+      early_valid_next = 1'b0;
+    end
+
+    // Apply the dispatch answer
+    if (disp_valid_i && !disp_squashed) begin
+      if (disp_status_i == `RDS_DISP_PARKED) begin
+        fetch_index_next = disp_index_i;
+        fetch_seq_next   = disp_seq_i;
+        parked_next      = 1'b1;
+        parked_band_next = disp_band_i;
+      end else if (disp_status_i == `RDS_DISP_TRAP) begin
+        fetch_index_next  = disp_index_i;
+        fetch_seq_next    = disp_seq_i + 1'b1;
+        squash_seq_next   = disp_seq_i + 1'b1;
+        state_next        = `RDS_QSTATE_HALTING;
+        trap_cause_next   = disp_cause_i;
+        trap_last_ok_next = 1'b0;
+        trap_failed_next  = 1'b0;
+        trap_index_next   = disp_index_i;
+        trap_last_d_next  = {`RDS_DIAG_W{1'b0}};
+        trap_seq_next     = disp_seq_i;
+        trap_score_next   = {`RDS_SCORE_W{1'b0}};
+      end
+    end
+
+    // Apply the completion
+    // A failed record wins over a dispatch trap in the same cycle, because the
+    // failed job is always the older one.
+    if (done_valid_i && !done_squashed) begin
+      if (done_err_i) begin
+        fetch_index_next  = done_index_i;
+        fetch_seq_next    = done_seq_i;
+        squash_seq_next   = done_seq_i;
+        state_next        = `RDS_QSTATE_HALTING;
+        early_valid_next  = 1'b0;
+        trap_cause_next   = (done_cause_i == `RDS_CAUSE_NONE) ? `RDS_CAUSE_AXI_WRITE : done_cause_i;
+        trap_last_ok_next = done_last_ok_i;
+        trap_failed_next  = 1'b1;
+        trap_index_next   = done_index_i;
+        trap_last_d_next  = done_last_d_i;
+        trap_seq_next     = done_seq_i;
+        trap_score_next   = done_score_i;
+      end else if (done_seq_i == cpl_prod_reg) begin
+        advance = 1'b1;
+      end else if (done_trap_i) begin
+        early_valid_next = 1'b1;
+        early_seq_next   = done_seq_i;
+      end
+    end
+
+    // Drop an early record that a new squash covers
+    if (early_valid_reg && squashing && !early_from_squash[IDX_W-1]) begin
+      early_valid_next = 1'b0;
+    end
+
+    if (advance) begin
+      cpl_prod_next = cpl_prod_reg + 1'b1;
+    end
+
+    // Coalesce visible records
+    visible_count_next = visible_count_reg + {{(COUNT_W - 1) {1'b0}}, advance};
+    if (advance && (visible_count_reg == {COUNT_W{1'b1}})) begin
+      visible_count_next = visible_count_reg;
+    end
+    if ((coalesce_count_reg != {COUNT_W{1'b0}}) && advance &&
+        (visible_count_next >= coalesce_count_reg)) begin
+      coalesce_fire = 1'b1;
+    end
+    if ((coalesce_timer_reg != {TIMER_W{1'b0}}) && (visible_count_reg != {COUNT_W{1'b0}}) &&
+        ((wait_cycles_reg + 1'b1) >= coalesce_timer_reg)) begin
+      coalesce_fire = 1'b1;
+    end
+    if (visible_count_reg == {COUNT_W{1'b0}}) begin
+      wait_cycles_next = {TIMER_W{1'b0}};
+    end else if (wait_cycles_reg != {TIMER_W{1'b1}}) begin
+      wait_cycles_next = wait_cycles_reg + 1'b1;
+    end
+    if (coalesce_fire) begin
+      visible_count_next = {COUNT_W{1'b0}};
+      wait_cycles_next   = {TIMER_W{1'b0}};
+    end
+
+    // Leave halting once the trap record is visible and nothing is in flight
+    if ((state_reg == `RDS_QSTATE_HALTING) && (state_next == `RDS_QSTATE_HALTING) &&
+        empty && !early_valid_reg) begin
+      state_next   = `RDS_QSTATE_HALTED;
+      enter_halted = 1'b1;
+    end
+
+    // Leave draining with the last job
+    if ((state_reg == `RDS_QSTATE_DRAINING) && (state_next == `RDS_QSTATE_DRAINING) && empty) begin
+      state_next = `RDS_QSTATE_IDLE;
+    end
+
+    // Move a pending steering change once the queue is empty
+    if (steer_pending_reg && empty) begin
+      home_next          = steer_reg;
+      steer_pending_next = 1'b0;
+    end
+
+    // Register writes
+    if (wr_en_i) begin
+      case (wr_offset_i)
+        `RDS_QREG_DESC_BASE_LO: begin
+          if (queue_idle) desc_base_next[25:0] = wr_data_i[31:6];
+        end
+        `RDS_QREG_DESC_BASE_HI: begin
+          if (queue_idle) desc_base_next[BASE_W-1:26] = wr_data_i;
+        end
+        `RDS_QREG_CPL_BASE_LO: begin
+          if (queue_idle) cpl_base_next[25:0] = wr_data_i[31:6];
+        end
+        `RDS_QREG_CPL_BASE_HI: begin
+          if (queue_idle) cpl_base_next[BASE_W-1:26] = wr_data_i;
+        end
+        `RDS_QREG_RING_SIZE: begin
+          if (queue_idle) begin
+            desc_size_next = wr_data_i[`RDS_QRING_SIZE_DESC];
+            cpl_size_next  = wr_data_i[`RDS_QRING_SIZE_CPL];
+          end
+        end
+        `RDS_QREG_DESC_PROD: desc_prod_next = wr_data_i[IDX_W-1:0];
+        `RDS_QREG_CPL_CONS:  cpl_cons_next = wr_data_i[IDX_W-1:0];
+        `RDS_QREG_STATUS: begin
+          if (wr_data_i[`RDS_QSTATUS_IGNORED]) ignored_next = 1'b0;
+        end
+        `RDS_QREG_STEER: begin
+          steer_next = wr_data_i[`RDS_STEER_HOME];
+          if (empty && !pick_i) begin
+            home_next          = wr_data_i[`RDS_STEER_HOME];
+            steer_pending_next = 1'b0;
+          end else begin
+            steer_pending_next = 1'b1;
+          end
+        end
+        `RDS_QREG_COALESCE: begin
+          coalesce_count_next = wr_data_i[`RDS_COALESCE_COUNT];
+          coalesce_timer_next = wr_data_i[`RDS_COALESCE_TIMER];
+        end
+        default:             ;
+      endcase
+      if (ring_write && !queue_idle) begin
+        ignored_pulse = 1'b1;
+      end
+    end
+
+    // Queue control and commands
+    if (write_ctrl) begin
+      enable_next = write_enable;
+      if (several_commands) begin
+        ignored_pulse = 1'b1;
+      end else if (commands[0] || commands[1]) begin
+        if (state_reg == `RDS_QSTATE_HALTED) begin
+          state_next = write_enable ? `RDS_QSTATE_RUNNING : `RDS_QSTATE_IDLE;
+          if (commands[1]) begin
+            fetch_index_next = fetch_index_reg + 1'b1;
+          end
+        end else begin
+          ignored_pulse = 1'b1;
+        end
+      end else if (commands[2]) begin
+        if (queue_idle || (state_reg == `RDS_QSTATE_HALTED)) begin
+          reset_cmd = 1'b1;
+        end else begin
+          ignored_pulse = 1'b1;
+        end
+      end
+      if (!reset_cmd && (state_next != `RDS_QSTATE_HALTING) &&
+          (state_next != `RDS_QSTATE_HALTED)) begin
+        if (write_enable && (state_next != `RDS_QSTATE_RUNNING)) begin
+          state_next = `RDS_QSTATE_RUNNING;
+        end else if (!write_enable && (state_next == `RDS_QSTATE_RUNNING)) begin
+          state_next = ((flight_next == {FLIGHT_W{1'b0}}) && !pick_i) ? `RDS_QSTATE_IDLE :
+              `RDS_QSTATE_DRAINING;
+        end
+      end
+    end
+
+    // Empty the queue
+    if (reset_cmd) begin
+      state_next         = `RDS_QSTATE_IDLE;
+      enable_next        = 1'b0;
+      desc_prod_next     = {IDX_W{1'b0}};
+      fetch_index_next   = {IDX_W{1'b0}};
+      fetch_seq_next     = {IDX_W{1'b0}};
+      cpl_prod_next      = {IDX_W{1'b0}};
+      cpl_cons_next      = {IDX_W{1'b0}};
+      trap_cause_next    = {`RDS_CAUSE_W{1'b0}};
+      trap_last_ok_next  = 1'b0;
+      trap_failed_next   = 1'b0;
+      trap_index_next    = {IDX_W{1'b0}};
+      trap_last_d_next   = {`RDS_DIAG_W{1'b0}};
+      trap_seq_next      = {IDX_W{1'b0}};
+      trap_score_next    = {`RDS_SCORE_W{1'b0}};
+      parked_next        = 1'b0;
+      parked_band_next   = 2'd0;
+      ignored_next       = 1'b0;
+      visible_count_next = {COUNT_W{1'b0}};
+      wait_cycles_next   = {TIMER_W{1'b0}};
+      early_valid_next   = 1'b0;
+    end
+
+    // Unpark once the home group has the parked width
+    if (parked_reg && (home_band == parked_band_reg)) begin
+      parked_next = 1'b0;
+    end
+
+    if (ignored_pulse) begin
+      ignored_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_base_reg      <= {BASE_W{1'b0}};
+      cpl_base_reg       <= {BASE_W{1'b0}};
+      desc_size_reg      <= {LOG2_W{1'b0}};
+      cpl_size_reg       <= {LOG2_W{1'b0}};
+      desc_prod_reg      <= {IDX_W{1'b0}};
+      fetch_index_reg    <= {IDX_W{1'b0}};
+      fetch_seq_reg      <= {IDX_W{1'b0}};
+      cpl_prod_reg       <= {IDX_W{1'b0}};
+      cpl_cons_reg       <= {IDX_W{1'b0}};
+      enable_reg         <= 1'b0;
+      state_reg          <= `RDS_QSTATE_IDLE;
+      parked_reg         <= 1'b0;
+      parked_band_reg    <= 2'd0;
+      steer_pending_reg  <= 1'b0;
+      ignored_reg        <= 1'b0;
+      steer_reg          <= HOME_RESET;
+      home_reg           <= HOME_RESET;
+      coalesce_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      coalesce_timer_reg <= {TIMER_W{1'b0}};
+      visible_count_reg  <= {COUNT_W{1'b0}};
+      wait_cycles_reg    <= {TIMER_W{1'b0}};
+      trap_cause_reg     <= {`RDS_CAUSE_W{1'b0}};
+      trap_last_ok_reg   <= 1'b0;
+      trap_failed_reg    <= 1'b0;
+      trap_index_reg     <= {IDX_W{1'b0}};
+      trap_last_d_reg    <= {`RDS_DIAG_W{1'b0}};
+      trap_seq_reg       <= {IDX_W{1'b0}};
+      trap_score_reg     <= {`RDS_SCORE_W{1'b0}};
+      squash_seq_reg     <= {IDX_W{1'b0}};
+      early_valid_reg    <= 1'b0;
+      early_seq_reg      <= {IDX_W{1'b0}};
+      flight_reg         <= {FLIGHT_W{1'b0}};
+      pick_reg           <= 1'b0;
+      cpl_free_reg       <= 1'b0;
+      leader_reg         <= HOME_RESET;
+      leader_home_reg    <= HOME_RESET;
+    end else begin
+      desc_base_reg      <= desc_base_next;
+      cpl_base_reg       <= cpl_base_next;
+      desc_size_reg      <= desc_size_next;
+      cpl_size_reg       <= cpl_size_next;
+      desc_prod_reg      <= desc_prod_next;
+      fetch_index_reg    <= fetch_index_next;
+      fetch_seq_reg      <= fetch_seq_next;
+      cpl_prod_reg       <= cpl_prod_next;
+      cpl_cons_reg       <= cpl_cons_next;
+      enable_reg         <= enable_next;
+      state_reg          <= state_next;
+      parked_reg         <= parked_next;
+      parked_band_reg    <= parked_band_next;
+      steer_pending_reg  <= steer_pending_next;
+      ignored_reg        <= ignored_next;
+      steer_reg          <= steer_next;
+      home_reg           <= home_next;
+      coalesce_count_reg <= coalesce_count_next;
+      coalesce_timer_reg <= coalesce_timer_next;
+      visible_count_reg  <= visible_count_next;
+      wait_cycles_reg    <= wait_cycles_next;
+      trap_cause_reg     <= trap_cause_next;
+      trap_last_ok_reg   <= trap_last_ok_next;
+      trap_failed_reg    <= trap_failed_next;
+      trap_index_reg     <= trap_index_next;
+      trap_last_d_reg    <= trap_last_d_next;
+      trap_seq_reg       <= trap_seq_next;
+      trap_score_reg     <= trap_score_next;
+      squash_seq_reg     <= squash_seq_next;
+      early_valid_reg    <= early_valid_next;
+      early_seq_reg      <= early_seq_next;
+      flight_reg         <= flight_next;
+      pick_reg           <= pick_i;
+      cpl_free_reg       <= cpl_free;
+      leader_reg         <= group_leader(home_reg, part_i);
+      leader_home_reg    <= home_reg;
+    end
+  end
+
+  // Register read
+  always @* begin
+    rd_data_o = {`RDS_AXIL_DATA_W{1'b0}};
+    case (rd_offset_i)
+      `RDS_QREG_DESC_BASE_LO: rd_data_o = {desc_base_reg[25:0], 6'd0};
+      `RDS_QREG_DESC_BASE_HI: rd_data_o = desc_base_reg[BASE_W-1:26];
+      `RDS_QREG_CPL_BASE_LO:  rd_data_o = {cpl_base_reg[25:0], 6'd0};
+      `RDS_QREG_CPL_BASE_HI:  rd_data_o = cpl_base_reg[BASE_W-1:26];
+      `RDS_QREG_RING_SIZE: begin
+        rd_data_o[`RDS_QRING_SIZE_DESC] = desc_size_reg;
+        rd_data_o[`RDS_QRING_SIZE_CPL]  = cpl_size_reg;
+      end
+      `RDS_QREG_DESC_PROD:    rd_data_o[IDX_W-1:0] = desc_prod_reg;
+      `RDS_QREG_FETCH:        rd_data_o = {fetch_seq_reg, fetch_index_reg};
+      `RDS_QREG_CPL_PROD:     rd_data_o[IDX_W-1:0] = cpl_prod_reg;
+      `RDS_QREG_CPL_CONS:     rd_data_o[IDX_W-1:0] = cpl_cons_reg;
+      `RDS_QREG_CTRL:         rd_data_o[`RDS_QCTRL_ENABLE] = enable_reg;
+      `RDS_QREG_STATUS: begin
+        rd_data_o[`RDS_QSTATUS_STATE]         = state_reg;
+        rd_data_o[`RDS_QSTATUS_PARKED]        = parked_reg;
+        rd_data_o[`RDS_QSTATUS_PARKED_BAND]   = parked_band_reg;
+        rd_data_o[`RDS_QSTATUS_STEER_PENDING] = steer_pending_reg;
+        rd_data_o[`RDS_QSTATUS_IGNORED]       = ignored_reg;
+      end
+      `RDS_QREG_STEER:        rd_data_o[`RDS_STEER_HOME] = steer_reg;
+      `RDS_QREG_COALESCE:     rd_data_o = {coalesce_timer_reg, coalesce_count_reg};
+      `RDS_QREG_TRAP_INFO: begin
+        rd_data_o[`RDS_TRAP_INFO_CAUSE]         = trap_cause_reg;
+        rd_data_o[`RDS_TRAP_INFO_LAST_OK]       = trap_last_ok_reg;
+        rd_data_o[`RDS_TRAP_INFO_RECORD_FAILED] = trap_failed_reg;
+        rd_data_o[`RDS_TRAP_INFO_INDEX]         = trap_index_reg;
+      end
+      `RDS_QREG_TRAP_POS:     rd_data_o = {trap_seq_reg, trap_last_d_reg};
+      `RDS_QREG_TRAP_SCORE:   rd_data_o = trap_score_reg;
+      default:                ;
+    endcase
+  end
+
+  // Outputs
+  assign leader_o      = leader_reg;
+  assign fetch_index_o = fetch_index_reg;
+  assign fetch_seq_o   = fetch_seq_reg;
+  assign desc_base_o   = desc_base_reg;
+  assign desc_slot_o   = fetch_index_reg & ~({IDX_W{1'b1}} << desc_size_reg);
+  assign cpl_base_o    = cpl_base_reg;
+  assign cpl_size_o    = cpl_size_reg;
+  assign squash_o      = squashing;
+  assign squash_seq_o  = squash_seq_reg;
+  assign busy_o        = !empty;
+  assign visible_o     = advance;
+  assign irq_set_o     = coalesce_fire || enter_halted || (done_valid_i && done_err_i);
+  assign irq_clear_o   = reset_cmd;
+  assign ignored_o     = ignored_pulse;
+
+endmodule
