@@ -1,0 +1,459 @@
+// Roadstead-SWA top level
+
+`include "rds_defs.vh"
+
+module rds_top (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // AXI4-Lite register slave
+    input  wire [ `RDS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                  2:0] s_axil_awprot,
+    input  wire                         s_axil_awvalid,
+    output wire                         s_axil_awready,
+    input  wire [ `RDS_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                  3:0] s_axil_wstrb,
+    input  wire                         s_axil_wvalid,
+    output wire                         s_axil_wready,
+    output wire [                  1:0] s_axil_bresp,
+    output wire                         s_axil_bvalid,
+    input  wire                         s_axil_bready,
+    input  wire [ `RDS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                  2:0] s_axil_arprot,
+    input  wire                         s_axil_arvalid,
+    output wire                         s_axil_arready,
+    output wire [ `RDS_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                  1:0] s_axil_rresp,
+    output wire                         s_axil_rvalid,
+    input  wire                         s_axil_rready,
+    // AXI4 memory master, read
+    output wire [    `RDS_AXI_ID_W-1:0] m_axi_arid,
+    output wire [  `RDS_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                  7:0] m_axi_arlen,
+    output wire [                  2:0] m_axi_arsize,
+    output wire [                  1:0] m_axi_arburst,
+    output wire [                  3:0] m_axi_arcache,
+    output wire [                  2:0] m_axi_arprot,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    input  wire [    `RDS_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `RDS_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                  1:0] m_axi_rresp,
+    input  wire                         m_axi_rlast,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
+    // AXI4 memory master, write
+    output wire [    `RDS_AXI_ID_W-1:0] m_axi_awid,
+    output wire [  `RDS_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                  7:0] m_axi_awlen,
+    output wire [                  2:0] m_axi_awsize,
+    output wire [                  1:0] m_axi_awburst,
+    output wire [                  3:0] m_axi_awcache,
+    output wire [                  2:0] m_axi_awprot,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [  `RDS_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`RDS_AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire                         m_axi_wlast,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    input  wire [    `RDS_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                  1:0] m_axi_bresp,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
+    // Interrupt
+    output wire                         irq
+);
+
+  localparam integer ARRAYS = `RDS_NUM_ARRAYS;
+  localparam integer QUEUES = `RDS_NUM_QUEUES;
+  localparam integer REQUESTERS = 2 * ARRAYS + 1;
+  localparam integer ADDR_W = `RDS_AXI_ADDR_W;
+  localparam integer DATA_W = `RDS_AXI_DATA_W;
+  localparam integer LEN_W = 16;
+  localparam integer IDX_W = `RDS_IDX_W;
+  localparam integer SCORE_W = `RDS_SCORE_W;
+  localparam integer GAPS_W = 4 * `RDS_GAP_W;
+
+  // Read requesters: 0 descriptors, 1 + 2a query and 2 + 2a target of array a
+  wire [REQUESTERS-1:0] req_valid;
+  wire [REQUESTERS-1:0] req_ready;
+  wire [REQUESTERS*ADDR_W-1:0] req_addr;
+  wire [REQUESTERS*LEN_W-1:0] req_len;
+  wire [REQUESTERS-1:0] rsp_valid;
+  wire [REQUESTERS-1:0] rsp_ready;
+  wire [REQUESTERS*DATA_W-1:0] rsp_data;
+  wire [REQUESTERS-1:0] rsp_err;
+  wire [REQUESTERS-1:0] rsp_last;
+
+  // Register port of the profile unit
+  wire cfg_wr_valid;
+  wire cfg_wr_ready;
+  wire [`RDS_AXIL_ADDR_W-1:0] cfg_addr;
+  wire [`RDS_AXIL_DATA_W-1:0] cfg_wdata;
+  wire cfg_rd_valid;
+  wire [`RDS_AXIL_ADDR_W-1:0] cfg_rd_addr;
+  wire cfg_rd_ready;
+  wire [`RDS_AXIL_DATA_W-1:0] cfg_rdata;
+  wire publish_reject;
+
+  // Picks and dispatch answers
+  wire [ARRAYS-1:0] pick_valid;
+  wire [ARRAYS-1:0] pick_ready;
+  wire [`RDS_DESC_W-1:0] pick_desc;
+  wire [`RDS_CTX_W-1:0] pick_ctx;
+  wire [ARRAYS-1:0] disp_valid;
+  wire [ARRAYS*`RDS_DISP_W-1:0] disp_status;
+  wire [ARRAYS*`RDS_CAUSE_W-1:0] disp_cause;
+  wire [ARRAYS*2-1:0] disp_band;
+
+  // Parameter sets
+  wire [ARRAYS-1:0] acq_valid;
+  wire [ARRAYS*`RDS_SET_W-1:0] acq_set;
+  wire [ARRAYS-1:0] acq_grant;
+  wire [ARRAYS-1:0] acq_unpub;
+  wire [ARRAYS*GAPS_W-1:0] acq_gaps;
+  wire [ARRAYS-1:0] row_en;
+  wire [ARRAYS*`RDS_SET_W-1:0] row_set;
+  wire [ARRAYS*`RDS_SYM_W-1:0] row_sym;
+  wire [ARRAYS*`RDS_PROF_ROW_W-1:0] row_data;
+  wire rel_valid;
+  wire [`RDS_SET_W-1:0] rel_set;
+
+  // Alignment core
+  wire [`RDS_PART_W-1:0] part;
+  wire [ARRAYS-1:0] array_idle;
+  wire [ARRAYS-1:0] job_valid;
+  wire [ARRAYS-1:0] job_ready;
+  wire [ARRAYS*`RDS_JOB_W-1:0] job;
+  wire [ARRAYS-1:0] q_valid;
+  wire [ARRAYS-1:0] q_ready;
+  wire [ARRAYS*`RDS_SYM_W-1:0] q_sym;
+  wire [ARRAYS*`RDS_PROF_ROW_W-1:0] q_prow;
+  wire [ARRAYS-1:0] t_valid;
+  wire [ARRAYS-1:0] t_ready;
+  wire [ARRAYS*`RDS_SYM_W-1:0] t_sym;
+  wire [ARRAYS-1:0] res_valid;
+  wire [ARRAYS-1:0] res_ready;
+  wire [ARRAYS*`RDS_RES_W-1:0] res;
+  wire [ARRAYS-1:0] dir_valid;
+
+  // Direction bytes wait for the traceback store
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ARRAYS*`RDS_DIAG_W-1:0] dir_d;
+  wire [ARRAYS*512-1:0] dir_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Completions
+  wire [ARRAYS-1:0] cmp_valid;
+  wire [ARRAYS-1:0] cmp_ready;
+  wire [ARRAYS*`RDS_RES_W-1:0] cmp_res;
+  wire [ARRAYS*`RDS_CTX_W-1:0] cmp_ctx;
+  wire done_valid;
+  wire [`RDS_QUEUE_W-1:0] done_queue;
+  wire [IDX_W-1:0] done_seq;
+  wire done_err;
+  wire done_trap;
+  wire [`RDS_CAUSE_W-1:0] done_cause;
+  wire done_last_ok;
+  wire [`RDS_DIAG_W-1:0] done_last_d;
+  wire [SCORE_W-1:0] done_score;
+  wire [IDX_W-1:0] done_index;
+  wire [QUEUES*`RDS_QBASE_W-1:0] cpl_base;
+  wire [QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size;
+  wire [QUEUES-1:0] squash;
+  wire [QUEUES*IDX_W-1:0] squash_seq;
+
+  // Cells of each forward pass, counted as its result leaves the core
+  wire [ARRAYS-1:0] cells_valid = res_valid & res_ready;
+  wire [ARRAYS*SCORE_W-1:0] cells;
+
+  genvar a;
+  generate
+    for (a = 0; a < ARRAYS; a = a + 1) begin : g_cells
+      // Only the cell count feeds the statistics
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`RDS_RES_W-1:0] result = res[a*`RDS_RES_W+:`RDS_RES_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign cells[a*SCORE_W+:SCORE_W] = result[`RDS_RES_CELLS];
+    end
+  endgenerate
+
+  rds_qmgr u_qmgr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq_o           (irq),
+      .cfg_wr_valid_o  (cfg_wr_valid),
+      .cfg_wr_ready_i  (cfg_wr_ready),
+      .cfg_addr_o      (cfg_addr),
+      .cfg_wdata_o     (cfg_wdata),
+      .cfg_rd_valid_o  (cfg_rd_valid),
+      .cfg_rd_addr_o   (cfg_rd_addr),
+      .cfg_rd_ready_i  (cfg_rd_ready),
+      .cfg_rdata_i     (cfg_rdata),
+      .publish_reject_i(publish_reject),
+      .req_valid_o     (req_valid[0]),
+      .req_ready_i     (req_ready[0]),
+      .req_addr_o      (req_addr[0+:ADDR_W]),
+      .req_len_o       (req_len[0+:LEN_W]),
+      .rsp_valid_i     (rsp_valid[0]),
+      .rsp_ready_o     (rsp_ready[0]),
+      .rsp_data_i      (rsp_data[0+:DATA_W]),
+      .rsp_err_i       (rsp_err[0]),
+      .rsp_last_i      (rsp_last[0]),
+      .pick_valid_o    (pick_valid),
+      .pick_ready_i    (pick_ready),
+      .pick_desc_o     (pick_desc),
+      .pick_ctx_o      (pick_ctx),
+      .disp_valid_i    (disp_valid),
+      .disp_status_i   (disp_status),
+      .disp_cause_i    (disp_cause),
+      .disp_band_i     (disp_band),
+      .done_valid_i    (done_valid),
+      .done_queue_i    (done_queue),
+      .done_seq_i      (done_seq),
+      .done_err_i      (done_err),
+      .done_trap_i     (done_trap),
+      .done_cause_i    (done_cause),
+      .done_last_ok_i  (done_last_ok),
+      .done_last_d_i   (done_last_d),
+      .done_score_i    (done_score),
+      .done_index_i    (done_index),
+      .cpl_base_o      (cpl_base),
+      .cpl_size_o      (cpl_size),
+      .squash_o        (squash),
+      .squash_seq_o    (squash_seq),
+      .part_o          (part),
+      .array_idle_i    (array_idle),
+      .busy_cycle_i    (dir_valid),
+      .cells_valid_i   (cells_valid),
+      .cells_i         (cells)
+  );
+
+  rds_rdma #(
+      .REQUESTERS(REQUESTERS),
+      .LEN_W     (LEN_W)
+  ) u_rdma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid_i  (req_valid),
+      .req_ready_o  (req_ready),
+      .req_addr_i   (req_addr),
+      .req_len_i    (req_len),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_ready_i  (rsp_ready),
+      .rsp_data_o   (rsp_data),
+      .rsp_err_o    (rsp_err),
+      .rsp_last_o   (rsp_last),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  generate
+    for (a = 0; a < ARRAYS; a = a + 1) begin : g_feeder
+      localparam integer QREQ = 1 + 2 * a;
+      localparam integer TREQ = 2 + 2 * a;
+
+      // Residue marks wait for the trap unit
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire qmark_valid;
+      wire [`RDS_CAUSE_W-1:0] qmark_cause;
+      wire [`RDS_COORD_W-1:0] qmark_row;
+      wire tmark_valid;
+      wire [`RDS_CAUSE_W-1:0] tmark_cause;
+      wire [`RDS_COORD_W-1:0] tmark_col;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      rds_feeder #(
+          .ARRAY(a)
+      ) u_feeder (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .part_i       (part),
+          .pick_valid_i (pick_valid[a]),
+          .pick_ready_o (pick_ready[a]),
+          .pick_desc_i  (pick_desc),
+          .pick_ctx_i   (pick_ctx),
+          .disp_valid_o (disp_valid[a]),
+          .disp_status_o(disp_status[a*`RDS_DISP_W+:`RDS_DISP_W]),
+          .disp_cause_o (disp_cause[a*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
+          .disp_band_o  (disp_band[a*2+:2]),
+          .acq_valid_o  (acq_valid[a]),
+          .acq_set_o    (acq_set[a*`RDS_SET_W+:`RDS_SET_W]),
+          .acq_grant_i  (acq_grant[a]),
+          .acq_unpub_i  (acq_unpub[a]),
+          .acq_gaps_i   (acq_gaps[a*GAPS_W+:GAPS_W]),
+          .rd_en_o      (row_en[a]),
+          .rd_set_o     (row_set[a*`RDS_SET_W+:`RDS_SET_W]),
+          .rd_sym_o     (row_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
+          .rd_row_i     (row_data[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
+          .qreq_valid_o (req_valid[QREQ]),
+          .qreq_ready_i (req_ready[QREQ]),
+          .qreq_addr_o  (req_addr[QREQ*ADDR_W+:ADDR_W]),
+          .qreq_len_o   (req_len[QREQ*LEN_W+:LEN_W]),
+          .qrsp_valid_i (rsp_valid[QREQ]),
+          .qrsp_ready_o (rsp_ready[QREQ]),
+          .qrsp_data_i  (rsp_data[QREQ*DATA_W+:DATA_W]),
+          .qrsp_err_i   (rsp_err[QREQ]),
+          .qrsp_last_i  (rsp_last[QREQ]),
+          .treq_valid_o (req_valid[TREQ]),
+          .treq_ready_i (req_ready[TREQ]),
+          .treq_addr_o  (req_addr[TREQ*ADDR_W+:ADDR_W]),
+          .treq_len_o   (req_len[TREQ*LEN_W+:LEN_W]),
+          .trsp_valid_i (rsp_valid[TREQ]),
+          .trsp_ready_o (rsp_ready[TREQ]),
+          .trsp_data_i  (rsp_data[TREQ*DATA_W+:DATA_W]),
+          .trsp_err_i   (rsp_err[TREQ]),
+          .trsp_last_i  (rsp_last[TREQ]),
+          .job_valid_o  (job_valid[a]),
+          .job_ready_i  (job_ready[a]),
+          .job_o        (job[a*`RDS_JOB_W+:`RDS_JOB_W]),
+          .q_valid_o    (q_valid[a]),
+          .q_ready_i    (q_ready[a]),
+          .q_sym_o      (q_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
+          .q_prow_o     (q_prow[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
+          .t_valid_o    (t_valid[a]),
+          .t_ready_i    (t_ready[a]),
+          .t_sym_o      (t_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
+          .res_valid_i  (res_valid[a]),
+          .res_ready_o  (res_ready[a]),
+          .res_i        (res[a*`RDS_RES_W+:`RDS_RES_W]),
+          .cmp_valid_o  (cmp_valid[a]),
+          .cmp_ready_i  (cmp_ready[a]),
+          .cmp_res_o    (cmp_res[a*`RDS_RES_W+:`RDS_RES_W]),
+          .cmp_ctx_o    (cmp_ctx[a*`RDS_CTX_W+:`RDS_CTX_W]),
+          .qmark_valid_o(qmark_valid),
+          .qmark_cause_o(qmark_cause),
+          .qmark_row_o  (qmark_row),
+          .tmark_valid_o(tmark_valid),
+          .tmark_cause_o(tmark_cause),
+          .tmark_col_o  (tmark_col)
+      );
+    end
+  endgenerate
+
+  rds_profile #(
+      .RELEASES(1)
+  ) u_profile (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_wr_valid_i(cfg_wr_valid),
+      .cfg_wr_ready_o(cfg_wr_ready),
+      .cfg_addr_i    (cfg_addr),
+      .cfg_wdata_i   (cfg_wdata),
+      .cfg_rd_valid_i(cfg_rd_valid),
+      .cfg_rd_addr_i (cfg_rd_addr),
+      .cfg_rd_ready_o(cfg_rd_ready),
+      .cfg_rdata_o   (cfg_rdata),
+      .pub_reject_o  (publish_reject),
+      .acq_valid_i   (acq_valid),
+      .acq_set_i     (acq_set),
+      .acq_grant_o   (acq_grant),
+      .acq_unpub_o   (acq_unpub),
+      .acq_gaps_o    (acq_gaps),
+      .rel_valid_i   (rel_valid),
+      .rel_set_i     (rel_set),
+      .rd_en_i       (row_en),
+      .rd_set_i      (row_set),
+      .rd_sym_i      (row_sym),
+      .rd_row_o      (row_data)
+  );
+
+  rds_core u_core (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .part_i     (part),
+      .idle_o     (array_idle),
+      .job_valid_i(job_valid),
+      .job_ready_o(job_ready),
+      .job_i      (job),
+      .q_valid_i  (q_valid),
+      .q_ready_o  (q_ready),
+      .q_sym_i    (q_sym),
+      .q_prow_i   (q_prow),
+      .t_valid_i  (t_valid),
+      .t_ready_o  (t_ready),
+      .t_sym_i    (t_sym),
+      .res_valid_o(res_valid),
+      .res_ready_i(res_ready),
+      .res_o      (res),
+      .dir_valid_o(dir_valid),
+      .dir_d_o    (dir_d),
+      .dir_bytes_o(dir_bytes)
+  );
+
+  rds_wrback u_wrback (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmp_valid_i   (cmp_valid),
+      .cmp_ready_o   (cmp_ready),
+      .cmp_res_i     (cmp_res),
+      .cmp_ctx_i     (cmp_ctx),
+      .cpl_base_i    (cpl_base),
+      .cpl_size_i    (cpl_size),
+      .squash_i      (squash),
+      .squash_seq_i  (squash_seq),
+      .done_valid_o  (done_valid),
+      .done_queue_o  (done_queue),
+      .done_seq_o    (done_seq),
+      .done_err_o    (done_err),
+      .done_trap_o   (done_trap),
+      .done_cause_o  (done_cause),
+      .done_last_ok_o(done_last_ok),
+      .done_last_d_o (done_last_d),
+      .done_score_o  (done_score),
+      .done_index_o  (done_index),
+      .rel_valid_o   (rel_valid),
+      .rel_set_o     (rel_set),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready)
+  );
+
+endmodule
