@@ -33,7 +33,7 @@ endef
 RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) --jobs $(JOBS) \
   --sim-command "$(abspath $(SIM_RUN))"
 
-.PHONY: ci lint test elab synth model formal coverage mutants clean versions
+.PHONY: ci lint test elab synth model formal coverage mutants util clean versions
 
 ci:
 	@status=0; for target in lint test elab; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
@@ -57,6 +57,11 @@ elab:
 
 test:
 	@$(RUN_TESTS) --kinds sim,c --build $(BUILD_DIR)/tests
+
+# Utilization load of the targets, outside continuous integration
+util:
+	@python3 dv/run_tests.py --list dv/tb/top/util.list --known $(KNOWN_ISSUES) --kinds sim --jobs 1 \
+	  --timeout 7200 --build $(BUILD_DIR)/util --sim-command "$(abspath $(SIM_RUN))"
 
 formal:
 	@$(RUN_TESTS) --kinds formal --build $(BUILD_DIR)/formal

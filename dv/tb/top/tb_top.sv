@@ -1,0 +1,248 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+`include "rds_defs.vh"
+
+module tb_top;
+  import top_tb_pkg::*;
+
+  localparam logic [1:0] OKAY = `RDS_AXI_RESP_OKAY;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  // Register port and reset
+  tb_axil_if axil (.clk(clk));
+
+  assign rst_n = axil.rst_n;
+
+  // Memory port
+  logic [3:0] m_axi_arid;
+  logic [63:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [3:0] m_axi_awid;
+  logic [63:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic irq;
+
+  rds_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(axil.awaddr),
+      .s_axil_awprot(axil.awprot),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_wdata(axil.wdata),
+      .s_axil_wstrb(axil.wstrb),
+      .s_axil_wvalid(axil.wvalid),
+      .s_axil_wready(axil.wready),
+      .s_axil_bresp(axil.bresp),
+      .s_axil_bvalid(axil.bvalid),
+      .s_axil_bready(axil.bready),
+      .s_axil_araddr(axil.araddr),
+      .s_axil_arprot(axil.arprot),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_rdata(axil.rdata),
+      .s_axil_rresp(axil.rresp),
+      .s_axil_rvalid(axil.rvalid),
+      .s_axil_rready(axil.rready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .irq(irq)
+  );
+
+  tb_axi_mem memory_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arsize(m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot(m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid(m_axi_rid),
+      .rdata(m_axi_rdata),
+      .rresp(m_axi_rresp),
+      .rlast(m_axi_rlast),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot(m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready)
+  );
+
+  // Run settings
+  string test_name;
+  string seed_name;
+  rng_t rng;
+  top_software sw;
+  int watchdog_cycles = 50000;
+  longint max_cycles = 20000000;
+  int jobs_wanted = -1;
+  int max_len = -1;
+  int tb_percent = 0;
+
+  function automatic void record_error(string text);
+    report.error(text);
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (sw != null && sw.watchdog_on && sw.jobs_outstanding > 0 &&
+        axil.cycle - sw.last_progress > watchdog_cycles) begin
+      sw.show_queues();
+      memory_model.show();
+      report.fail($sformatf("watchdog: no completion for %0d cycles with %0d jobs outstanding",
+                            watchdog_cycles, sw.jobs_outstanding));
+    end
+    if (axil.cycle > max_cycles) report.fail("cycle limit reached");
+    if (memory_model.errors > 0) report.fail("memory protocol error");
+  end
+
+  // Register port behaviour seen from the master
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The first cycles from power-up are left out, because registers there are not yet reset
+  axil_reset_quiet :
+  assert property (!rst_n && axil.cycle > 2 |-> !axil.awready && !axil.wready && !axil.arready &&
+                   !axil.bvalid && !axil.rvalid && !irq)
+  else record_error("register port or irq active during reset");
+  axil_write_pair :
+  assert property (rst_n && axil.awvalid && axil.wvalid |-> axil.awready == axil.wready)
+  else record_error("AWREADY and WREADY differ for a write");
+  axil_write_response :
+  assert property (rst_n && axil.awvalid && axil.awready |=> !rst_n || axil.bvalid)
+  else record_error("no write response in the cycle after the write");
+  axil_read_accept :
+  assert property (rst_n && axil.arvalid && !axil.rvalid |-> axil.arready)
+  else record_error("read not accepted with no response waiting");
+  axil_read_response :
+  assert property (rst_n && axil.arvalid && axil.arready |=> !rst_n || axil.rvalid)
+  else record_error("no read data in the cycle after the read");
+  axil_responses_okay :
+  assert property (rst_n |-> (!axil.bvalid || axil.bresp == OKAY) &&
+                   (!axil.rvalid || axil.rresp == OKAY))
+  else record_error("register response other than OKAY");
+
+  `include "tb_top_tests.svh"
+
+  initial begin
+    int poll_gap;
+    axil.rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top_one_queue";
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = {"seed_", test_name};
+    void'($value$plusargs("max_errors=%d", report.max_errors));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("jobs=%d", jobs_wanted));
+    void'($value$plusargs("max_len=%d", max_len));
+    void'($value$plusargs("tb_percent=%d", tb_percent));
+    report.test_name = test_name;
+    report.seed_name = seed_name;
+    rng = new(seed_of(seed_name));
+    sw = new(axil, rng);
+    if ($value$plusargs("poll_gap=%d", poll_gap)) sw.poll_gap = poll_gap;
+    sw.bus.idle();
+    $display("tb_top: test %s, seed %s", test_name, seed_name);
+
+    case (test_name)
+      "top_one_queue": test_one_queue();
+      "top_publish": test_publish();
+      "top_full_ring": test_full_ring();
+      "top_doorbell_race": test_doorbell_race();
+      "top_reset_mid": test_reset_mid();
+      "top_random_16q": test_random_16q();
+      "top_util_4x64": test_util(jobs_wanted > 0 ? jobs_wanted : 120);
+      "top_util_4x64_short": test_util(jobs_wanted > 0 ? jobs_wanted : 12);
+      default: report.fail({"unknown test ", test_name});
+    endcase
+
+    if (report.jobs_checked == 0) report.fail("no job was checked");
+    if (report.errors > 0) report.fail("errors");
+    $display("tb_top: %0d jobs checked in %0d cycles", report.jobs_checked, axil.cycle);
+    $display("tb_top: PASS test=%s seed=%s", test_name, seed_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,14 @@
+-f rtl/rds_top.f
+-f dv/models/models.f
++incdir+dv/checkers
+dv/checkers/rds_pe_chk.sv
+dv/checkers/rds_array_chk.sv
+dv/checkers/rds_seq_chk.sv
+dv/checkers/rds_chain_chk.sv
+dv/checkers/rds_maxz_chk.sv
+dv/checkers/rds_feeder_chk.sv
+dv/checkers/rds_profile_chk.sv
+dv/checkers/rds_rdma_chk.sv
+dv/checkers/rds_qmgr_chk.sv
+dv/checkers/rds_wrback_chk.sv
+-f dv/tb/top/tb_top.f
