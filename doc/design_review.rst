@@ -33,9 +33,10 @@ is not yet in the suite is marked "not yet written" until it lands.
        cycle ahead. A cell whose diagonal is masked is computed relative to
        its one in-band neighbour, and a lane toward a masked neighbour is not
        read.
-     - One-PE lane range proof over all mask combinations, PE unit test and
-       top-level jobs with runs of forced right and down moves (not yet
-       written)
+     - pe_lanes_proof and pe_cell_proof (every mask combination), pe_random,
+       core_directed (model_target_longer and model_query_longer, with runs
+       of forced right and down moves). Top-level jobs with such runs are not
+       yet written
    * - 2
      - Global job, query CA against target A. If row 0 and column 0 are
        handled like masked cells the score is -10 instead of -4 for the
@@ -44,8 +45,8 @@ is not yet in the suite is marked "not yet written" until it lands.
      - Row 0 and column 0 are boundary cells whose values depend on the mode,
        separate from the band masks. The walk emits the leading gaps they
        imply, and the model and its full DP use the same boundary.
-     - Leading and trailing gap cases in each mode, model self-check against
-       full DP (not yet written)
+     - model_selftest (model_global_ca_vs_a, model_local_a_vs_a and the
+       full-DP check), core_directed (the same cases through the RTL)
    * - 3
      - Job B follows job A on one array. B's first anti-diagonals need target
        residues and query rows that a feed of one residue per cycle has not
@@ -55,8 +56,9 @@ is not yet in the suite is marked "not yet written" until it lands.
      - A fill phase brings one target column and one query row with its
        profile row per cycle, at the in-matrix edge rows, until the band lies
        inside the matrix. No cell reads state of an earlier job.
-     - Back-to-back jobs with unrelated sequences, first job after reset,
-       fill at widths 64, 128 and 256, random start state (not yet written)
+     - core_directed (back-to-back jobs with unrelated sequences),
+       core_reset_mid (first job after reset), core_random_64, _128 and _256
+       (fill at each width). A random start state is not yet run
    * - 4
      - Local mode on a 128-wide group. The diagonal zero candidate and the
        new-row score carry need the predecessor PE's value of the previous
@@ -66,8 +68,8 @@ is not yet in the suite is marked "not yet written" until it lands.
      - Signals that move one PE per cycle around the ring (lanes, saturated
        and absolute scores, target residue) cross arrays on an unregistered
        link. Broadcasts and reductions are registered.
-     - Local-mode jobs on 128 and 256 groups with the best cell and the band
-       edges on array seams (not yet written)
+     - core_directed (core_seam_local_128_low, _high, _long and
+       core_seam_local_256)
    * - 5
      - A traceback job filling the store downward Z-drops at anti-diagonal
        8,186. Run-ahead writes of anti-diagonals 8,192 onward wrap onto the
@@ -130,8 +132,7 @@ is not yet in the suite is marked "not yet written" until it lands.
      - moderate
      - A completion consumer index. A queue is picked only when it has a free
        completion slot, so a full ring stops only that queue.
-     - Full completion ring on one queue while other queues run (not yet
-       written)
+     - top_full_ring
    * - 11
      - Arrays 0 and 1 join. The next-job slot is squashed and no job can be
        validated for the new group before the switch, so its first
@@ -160,8 +161,8 @@ is not yet in the suite is marked "not yet written" until it lands.
      - Collapsed form. All candidates, comparisons and output lanes are
        parallel multi-operand sums of registered lanes with one-hot selects,
        about 1.6 ns.
-     - Synthesis and timing of one PE and one array at the slow corner (not
-       yet run)
+     - ``make synth TOP=rds_pe`` and ``make synth TOP=rds_chain_array
+       FILE_LIST=syn/rds_chain_array.f`` (one array with the chain switch)
    * - 14
      - Four leaders each read a 224-bit profile row per cycle during fill.
        With single-port storage a publish takes 32 port cycles from each
@@ -178,7 +179,7 @@ is not yet in the suite is marked "not yet written" until it lands.
      - moderate
      - Utilization is measured over the window in which every array has work
        waiting or running, and the whole-run figure is reported beside it.
-     - 4x64 utilization run reporting both figures (not yet written)
+     - top_util_4x64 (``make util``) and top_util_4x64_short
    * - A
      - A partition change squashes a queue's next job, which has not
        started, while the queue's older job still streams its sequences. A
@@ -232,5 +233,5 @@ is not yet in the suite is marked "not yet written" until it lands.
      - The candidate is formed from registered saturated scores and the
        neighbour's lane, as the chapter Alignment algorithm gives in its
        section on the local zero candidate.
-     - One-PE lane range proof in local mode, local-mode jobs with runs of
-       forced right and down moves (not yet written)
+     - pe_cell_proof and pe_random (every zero candidate), core_directed and
+       core_random_64 (local-mode jobs with forced moves)
