@@ -84,6 +84,7 @@ module tb_axi_mem (
 
   typedef struct {
     longint unsigned addr;
+    int beats;
     longint due;
     bit failed;
   } response_t;
@@ -123,6 +124,14 @@ module tb_axi_mem (
              reads[k].addr, reads[k].sent, reads[k].beats, reads[k].held);
   endfunction
 
+  // Read bursts still open that touch the range
+  function automatic int open_reads(longint unsigned addr, longint unsigned length);
+    int count = 0;
+    foreach (reads[k])
+    if (reads[k].addr + 16 * reads[k].beats > addr && reads[k].addr < addr + length) count++;
+    return count;
+  endfunction
+
   function automatic bit id_open(logic [3:0] id);
     foreach (reads[k]) if (reads[k].id == id) return 1'b1;
     return 1'b0;
@@ -138,6 +147,7 @@ module tb_axi_mem (
     entry.due = cycle + read_latency;
     entry.held = memory.held(araddr, entry.beats);
     if (entry.held) memory.held_reads++;
+    memory.read_issued[araddr] = cycle;
     if (id_open(arid)) fail($sformatf("read ID %0d reused while outstanding", arid));
     if (reads.size() >= `RDS_AXI_MAX_READS) fail("more than 16 reads outstanding");
     if (memory.check_regions)
@@ -154,6 +164,7 @@ module tb_axi_mem (
     entry.beats = int'(awlen) + 1;
     entry.received = 0;
     entry.failed = memory.write_fails(awaddr, entry.beats);
+    memory.write_issued[awaddr] = cycle;
     if (writes_open >= `RDS_AXI_MAX_WRITES) fail("more than 8 writes outstanding");
     writes_open++;
     writes.push_back(entry);
@@ -176,6 +187,7 @@ module tb_axi_mem (
       fail($sformatf("WLAST %0d on beat %0d of %0d", wlast, writes[0].received, writes[0].beats));
     if (writes[0].received == writes[0].beats) begin
       response.addr = writes[0].addr;
+      response.beats = writes[0].beats;
       response.due = cycle + write_latency;
       response.failed = writes[0].failed;
       responses.push_back(response);
@@ -262,7 +274,9 @@ module tb_axi_mem (
       // Write responses, in order
       if (!(bvalid && !bready)) begin
         bvalid_reg <= 1'b0;
-        if (responses.size() > 0 && responses[0].due <= cycle && rng.chance(ready_percent)) begin
+        if (responses.size() > 0 && responses[0].due <= cycle &&
+            !memory.write_held(responses[0].addr, responses[0].beats) &&
+            rng.chance(ready_percent)) begin
           bresp <= responses[0].failed ? SLVERR : OKAY;
           bvalid_reg <= 1'b1;
         end

@@ -206,6 +206,7 @@ module tb_top;
   else record_error("register response other than OKAY");
 
   `include "tb_top_tests.svh"
+  `include "tb_top_trap_tests.svh"
 
   initial begin
     int poll_gap;
@@ -235,6 +236,13 @@ module tb_top;
       "top_random_16q": test_random_16q();
       "top_util_4x64": test_util(jobs_wanted > 0 ? jobs_wanted : 120);
       "top_util_4x64_short": test_util(jobs_wanted > 0 ? jobs_wanted : 12);
+      "top_trap_desc": test_trap_desc();
+      "top_trap_window": test_trap_window();
+      "top_read_error": test_read_error();
+      "top_cpl_write_error": test_cpl_write_error();
+      "top_squash_older_job": test_squash_older_job();
+      "top_publish_busy": test_publish_busy();
+      "top_width_park": test_width_park();
       default: report.fail({"unknown test ", test_name});
     endcase
 

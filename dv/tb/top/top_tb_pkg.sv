@@ -225,8 +225,12 @@ package top_tb_pkg;
     longint unsigned write_error_end[$];
     longint unsigned hold_base[$];
     longint unsigned hold_end[$];
+    longint unsigned hold_write_base[$];
+    longint unsigned hold_write_end[$];
     longint write_done[longint unsigned];
     longint read_done[longint unsigned];
+    longint write_issued[longint unsigned];
+    longint read_issued[longint unsigned];
     int held_reads;
     bit release_holds;
     bit check_regions = 1'b1;
@@ -239,9 +243,13 @@ package top_tb_pkg;
       writable.delete();
       write_done.delete();
       read_done.delete();
+      write_issued.delete();
+      read_issued.delete();
       clear_errors();
       hold_base.delete();
       hold_end.delete();
+      hold_write_base.delete();
+      hold_write_end.delete();
       rds_dpi_mem_clear();
     endfunction
 
@@ -352,6 +360,24 @@ package top_tb_pkg;
     function bit held(longint unsigned addr, int beats_in_burst);
       longint unsigned last = addr + 16 * beats_in_burst;
       foreach (hold_base[k]) if (last > hold_base[k] && addr < hold_end[k]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Hold back the write response of every burst that touches the range
+    function void hold_write_responses(longint unsigned addr, longint unsigned length);
+      hold_write_base.push_back(addr);
+      hold_write_end.push_back(addr + length);
+    endfunction
+
+    function void release_write_responses();
+      hold_write_base.delete();
+      hold_write_end.delete();
+    endfunction
+
+    function bit write_held(longint unsigned addr, int beats_in_burst);
+      longint unsigned last = addr + 16 * beats_in_burst;
+      foreach (hold_write_base[k])
+      if (last > hold_write_base[k] && addr < hold_write_end[k]) return 1'b1;
       return 1'b0;
     endfunction
   endclass
