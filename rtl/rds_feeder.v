@@ -94,6 +94,7 @@ module rds_feeder #(
   localparam CTX_PTR_W = 2;
   localparam CTX_COUNT_W = 3;
   localparam [CTX_COUNT_W-1:0] CTX_FULL = CTX_DEPTH;
+  localparam AHEAD_W = 4;
   localparam [`RDS_COORD_W-1:0] DNA_MAX = `RDS_DNA_MAX_LEN;
   localparam [`RDS_COORD_W-1:0] PROT_MAX = `RDS_PROT_MAX_LEN;
 
@@ -222,6 +223,14 @@ module rds_feeder #(
   reg [CTX_PTR_W-1:0] cf_tail_next;
   reg [CTX_COUNT_W-1:0] cf_count_reg;
   reg [CTX_COUNT_W-1:0] cf_count_next;
+
+  // Query streams ended minus results taken
+  // Both follow dispatch order, so the count is -1 exactly while the job being
+  // unpacked has already passed its result on, as after a Z-drop whose query
+  // is still being drained. Its set can be released and republished from then
+  // on, so its remaining residues read no profile rows.
+  reg [AHEAD_W-1:0] q_ahead_reg;
+  reg [AHEAD_W-1:0] q_ahead_next;
 
   // Completion register
   reg cmp_valid_reg;
@@ -545,6 +554,7 @@ module rds_feeder #(
     qf_count_next = qf_count_reg + {2'd0, row_pending_reg} - {2'd0, q_pop};
     tf_count_next = tf_count_reg + {2'd0, t_pending_reg} - {2'd0, t_pop};
     cf_count_next = cf_count_reg + {2'd0, job_take} - {2'd0, res_take};
+    q_ahead_next  = q_ahead_reg + {3'd0, q_done} - {3'd0, res_take};
 
     q_load_addr   = q_first_reg[`RDS_AXI_ADDR_W-1:4];
     t_load_addr   = t_first_reg[`RDS_AXI_ADDR_W-1:4];
@@ -577,6 +587,7 @@ module rds_feeder #(
       cf_head_reg <= {CTX_PTR_W{1'b0}};
       cf_tail_reg <= {CTX_PTR_W{1'b0}};
       cf_count_reg <= {CTX_COUNT_W{1'b0}};
+      q_ahead_reg <= {AHEAD_W{1'b0}};
       cmp_valid_reg <= 1'b0;
     end else begin
       disp_state_reg <= disp_state_next;
@@ -604,6 +615,7 @@ module rds_feeder #(
       cf_head_reg <= cf_head_next;
       cf_tail_reg <= cf_tail_next;
       cf_count_reg <= cf_count_next;
+      q_ahead_reg <= q_ahead_next;
       cmp_valid_reg <= cmp_valid_next;
     end
   end
@@ -718,7 +730,7 @@ module rds_feeder #(
 
   assign acq_valid_o = acquire;
   assign acq_set_o = d_set;
-  assign rd_en_o = q_sym_valid;
+  assign rd_en_o = q_sym_valid && q_ahead_reg != {AHEAD_W{1'b1}};
   assign rd_set_o = set_reg[q_sym_slot*`RDS_SET_W+:`RDS_SET_W];
   assign rd_sym_o = q_sym;
 

@@ -31,13 +31,16 @@ module rds_chain_chk #(
     leader[3] = join_all ? 0 : (join23 ? 2 : 3);
   end
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
+
   // Partition changes are legal and happen only while idle
   p_part_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      part_i[`RDS_PART_JOINALL] |-> part_i[`RDS_PART_JOIN01] && part_i[`RDS_PART_JOIN23]);
+      rst_n && part_i[`RDS_PART_JOINALL] |-> part_i[`RDS_PART_JOIN01] && part_i[`RDS_PART_JOIN23]);
   p_part_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (part_i != part_reg) |-> (idle_o == '1) && (job_valid_i & ~lead_o) == '0);
+      rst_n && (part_i != part_reg) |-> (idle_o == '1) && (job_valid_i & ~lead_o) == '0);
 
   genvar a;
   generate
@@ -47,10 +50,10 @@ module rds_chain_chk #(
       wire [`RDS_CMD_W-1:0] leader_cmd = array_cmd_o[leader[a]*`RDS_CMD_W+:`RDS_CMD_W];
       p_group_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          own_cmd[`RDS_CMD_VALID] == leader_cmd[`RDS_CMD_VALID]);
+          rst_n |-> own_cmd[`RDS_CMD_VALID] == leader_cmd[`RDS_CMD_VALID]);
       p_group_command :
       assert property (@(posedge clk) disable iff (!rst_n)
-          own_cmd[`RDS_CMD_VALID] |-> own_cmd === leader_cmd);
+          rst_n && own_cmd[`RDS_CMD_VALID] |-> own_cmd === leader_cmd);
 
       // Summaries of a leader come in anti-diagonal order
       wire [`RDS_ADS_W-1:0] ads = ads_o[a*`RDS_ADS_W+:`RDS_ADS_W];
@@ -72,7 +75,7 @@ module rds_chain_chk #(
 
       p_ads_next :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ads_valid_o[a] && seen_reg && (ads[`RDS_ADS_EPOCH] == epoch_reg) |->
+          rst_n && ads_valid_o[a] && seen_reg && (ads[`RDS_ADS_EPOCH] == epoch_reg) |->
           ads_d == d_reg + 16'd1);
       // Count started jobs that have sent no summary yet
       logic [2:0] waiting_reg;
@@ -84,18 +87,18 @@ module rds_chain_chk #(
 
       p_ads_new_job :
       assert property (@(posedge clk) disable iff (!rst_n)
-          new_job |-> ads_d == '0 && waiting_reg != '0);
+          rst_n && new_job |-> ads_d == '0 && waiting_reg != '0);
       p_starts_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) waiting_reg <= 3'd2);
+      assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> waiting_reg <= 3'd2);
       p_ads_any :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ads_valid_o[a] |-> ads[`RDS_ADS_ANY] == (ads[`RDS_ADS_CELLS] != '0));
+          rst_n && ads_valid_o[a] |-> ads[`RDS_ADS_ANY] == (ads[`RDS_ADS_CELLS] != '0));
       p_ads_cells :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ads_valid_o[a] |-> ads[`RDS_ADS_CELLS] <= `RDS_MAX_BAND);
+          rst_n && ads_valid_o[a] |-> ads[`RDS_ADS_CELLS] <= `RDS_MAX_BAND);
       p_follower_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !lead_o[a] |-> !ads_valid_o[a] && !job_start_o[a]);
+          rst_n && !lead_o[a] |-> !ads_valid_o[a] && !job_start_o[a]);
     end
   endgenerate
 

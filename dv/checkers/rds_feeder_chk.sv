@@ -54,33 +54,35 @@ module rds_feeder_chk (
     end
   end
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
   a_one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_open_reg |-> !pick_ready_o)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pick_open_reg |-> !pick_ready_o)
   else $error("rds_feeder: second pick taken before the first was answered");
 
   a_disp_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_valid_o |-> pick_open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && disp_valid_o |-> pick_open_reg)
   else $error("rds_feeder: dispatch answer without a pick");
 
   a_disp_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-    disp_valid_o && disp_status_o == `RDS_DISP_TRAP |->
+    rst_n && disp_valid_o && disp_status_o == `RDS_DISP_TRAP |->
       disp_cause_o == `RDS_CAUSE_DESC || disp_cause_o == `RDS_CAUSE_SET || disp_cause_o == `RDS_CAUSE_AXI_READ)
   else $error("rds_feeder: dispatch trap with cause %0d", disp_cause_o);
 
   a_acquire_open :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_valid_o |-> pick_open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && acq_valid_o |-> pick_open_reg)
   else $error("rds_feeder: acquire without a pick");
 
   a_grant_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_valid_o && acq_grant_i |=> disp_valid_o && disp_status_o == `RDS_DISP_DISPATCHED)
+    rst_n && acq_valid_o && acq_grant_i |=> disp_valid_o && disp_status_o == `RDS_DISP_DISPATCHED)
   else $error("rds_feeder: granted set not answered as dispatched");
 
   // Requests and streams hold until taken
   a_qreq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qreq_valid_o && !qreq_ready_i |=> qreq_valid_o && $stable(
+    rst_n && qreq_valid_o && !qreq_ready_i |=> qreq_valid_o && $stable(
       qreq_addr_o
   ) && $stable(
       qreq_len_o
@@ -89,7 +91,7 @@ module rds_feeder_chk (
 
   a_treq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    treq_valid_o && !treq_ready_i |=> treq_valid_o && $stable(
+    rst_n && treq_valid_o && !treq_ready_i |=> treq_valid_o && $stable(
       treq_addr_o
   ) && $stable(
       treq_len_o
@@ -98,26 +100,28 @@ module rds_feeder_chk (
 
   a_qreq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qreq_valid_o |-> qreq_addr_o[3:0] == 4'd0 && qreq_len_o[3:0] == 4'd0 && qreq_len_o != 16'd0 &&
+    rst_n && qreq_valid_o |->
+      qreq_addr_o[3:0] == 4'd0 && qreq_len_o[3:0] == 4'd0 && qreq_len_o != 16'd0 &&
       9'(qreq_addr_o[7:0]) + 9'(qreq_len_o) <= 9'd256)
   else $error("rds_feeder: query request crosses a 256-byte block");
 
   a_treq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    treq_valid_o |-> treq_addr_o[3:0] == 4'd0 && treq_len_o[3:0] == 4'd0 && treq_len_o != 16'd0 &&
+    rst_n && treq_valid_o |->
+      treq_addr_o[3:0] == 4'd0 && treq_len_o[3:0] == 4'd0 && treq_len_o != 16'd0 &&
       9'(treq_addr_o[7:0]) + 9'(treq_len_o) <= 9'd256)
   else $error("rds_feeder: target request crosses a 256-byte block");
 
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+    rst_n && job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ))
   else $error("rds_feeder: job changed before the core took it");
 
   a_q_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    q_valid_o && !q_ready_i |=> q_valid_o && $stable(
+    rst_n && q_valid_o && !q_ready_i |=> q_valid_o && $stable(
       q_sym_o
   ) && $stable(
       q_prow_o
@@ -126,14 +130,14 @@ module rds_feeder_chk (
 
   a_t_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    t_valid_o && !t_ready_i |=> t_valid_o && $stable(
+    rst_n && t_valid_o && !t_ready_i |=> t_valid_o && $stable(
       t_sym_o
   ))
   else $error("rds_feeder: target residue changed before the core took it");
 
   a_cmp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmp_valid_o && !cmp_ready_i |=> cmp_valid_o && $stable(
+    rst_n && cmp_valid_o && !cmp_ready_i |=> cmp_valid_o && $stable(
       cmp_res_o
   ) && $stable(
       cmp_ctx_o
@@ -142,7 +146,8 @@ module rds_feeder_chk (
 
   // Jobs fit their group and results meet a started job
   a_job_band :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid_o |-> job_o[`RDS_JOB_BAND] == group_band)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && job_valid_o |-> job_o[`RDS_JOB_BAND] == group_band)
   else
     $error(
         "rds_feeder: job of band %0d offered to a group of band %0d",
@@ -151,19 +156,21 @@ module rds_feeder_chk (
     );
 
   a_result_context :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid_i |-> cf_count_reg != 3'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && res_valid_i |-> cf_count_reg != 3'd0)
   else $error("rds_feeder: result with no started job");
 
   a_trap_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmp_valid_o && cmp_res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP && !cmp_ctx_o[`RDS_CTX_HELD] |->
+    rst_n && cmp_valid_o && cmp_res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP &&
+      !cmp_ctx_o[`RDS_CTX_HELD] |->
       cmp_ctx_o[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE)
   else $error("rds_feeder: dispatch trap completion without a cause");
 
   // A pick is answered soon, unless it waits for a busy set
   a_disp_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_i && pick_ready_o |-> ##[1:DISPATCH_CYCLES] (disp_valid_o || acq_valid_o))
+    rst_n && pick_valid_i && pick_ready_o |-> ##[1:DISPATCH_CYCLES] (disp_valid_o || acq_valid_o))
   else $error("rds_feeder: pick not answered");
 
 endmodule

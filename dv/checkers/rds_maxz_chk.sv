@@ -66,54 +66,58 @@ module rds_maxz_chk (
     end
   end
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
+
   // Summaries arrive in anti-diagonal order
   a_ads_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ads_valid_i && !seen_reg |-> ads_d == '0)
+    rst_n && ads_valid_i && !seen_reg |-> ads_d == '0)
   else $error("rds_maxz: first summary after reset is anti-diagonal %0d", ads_d);
 
   a_ads_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ads_valid_i && seen_reg |->
+    rst_n && ads_valid_i && seen_reg |->
       (ads_d == '0) || (ads_epoch == last_epoch_reg && ads_d == last_d_reg + 1'b1))
   else $error("rds_maxz: summary %0d follows %0d out of order", ads_d, last_d_reg);
 
   // At most one termination per job
   a_one_term :
   assert property (@(posedge clk) disable iff (!rst_n)
-    term_o |-> !ended_reg || activated_reg)
+    rst_n && term_o |-> !ended_reg || activated_reg)
   else $error("rds_maxz: second termination for one job");
 
   // Commit point moves forward and stops at termination
   a_commit_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_ok_o && $past(commit_ok_o) && !activated_reg |-> commit_d_o >= $past(commit_d_o))
+    rst_n && $past(rst_n) && commit_ok_o && $past(commit_ok_o) && !activated_reg |->
+      commit_d_o >= $past(commit_d_o))
   else $error("rds_maxz: commit point moved back to %0d", commit_d_o);
 
   a_commit_at_term :
   assert property (@(posedge clk) disable iff (!rst_n)
-    term_o |-> commit_ok_o && commit_d_o == term_d_o)
+    rst_n && term_o |-> commit_ok_o && commit_d_o == term_d_o)
   else $error("rds_maxz: commit point %0d differs from termination %0d", commit_d_o, term_d_o);
 
   a_commit_after_term :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ended_reg && !activated_reg && commit_ok_o |-> commit_d_o == ended_d_reg)
+    rst_n && ended_reg && !activated_reg && commit_ok_o |-> commit_d_o == ended_d_reg)
   else $error("rds_maxz: commit point %0d passed termination %0d", commit_d_o, ended_d_reg);
 
   // Result handshake
   a_start_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_start_i |-> !res_valid_o || res_ready_i)
+    rst_n && job_start_i |-> !res_valid_o || res_ready_i)
   else $error("rds_maxz: job started while a result waits");
 
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_o))
+    rst_n && res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_o))
   else $error("rds_maxz: result changed while waiting");
 
   a_result_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
-    term_o && (!res_valid_o || res_ready_i) |=>
+    rst_n && term_o && (!res_valid_o || res_ready_i) |=>
       res_valid_o && res_o[`RDS_RES_LAST_D] == $past(term_d_o) &&
       res_o[`RDS_RES_TERM] == $past(term_reason_o))
   else $error("rds_maxz: result not presented the cycle after termination");
@@ -121,12 +125,12 @@ module rds_maxz_chk (
   // Buffers never overflow
   a_slot_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_start_i |-> 3'(write_ptr_reg - context_ptr_reg) != 3'(SLOT_COUNT))
+    rst_n && job_start_i |-> 3'(write_ptr_reg - context_ptr_reg) != 3'(SLOT_COUNT))
   else $error("rds_maxz: job started with every job slot in use");
 
   a_result_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    terminate |-> !fin_valid_reg || fin_move)
+    rst_n && terminate |-> !fin_valid_reg || fin_move)
   else $error("rds_maxz: job ended while two results wait");
 
 endmodule

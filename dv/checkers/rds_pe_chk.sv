@@ -66,9 +66,12 @@ module rds_pe_chk (
   wire gap_ok = (x1_reg >= GAP_MIN) && (x1_reg <= GAP_MAX) && (x2_reg >= GAP_MIN) && (x2_reg <= GAP_MAX)
       && (y1_reg >= GAP_MIN) && (y1_reg <= GAP_MAX) && (y2_reg >= GAP_MIN) && (y2_reg <= GAP_MAX);
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
+
   // Lanes of a computed cell
   lanes_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) normal |=> lane_ok && gap_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && normal |=> lane_ok && gap_ok)
   else
     $error(
         "rds_pe_chk: lane out of range (u %0d v %0d x1 %0d x2 %0d y1 %0d y2 %0d)",
@@ -81,25 +84,28 @@ module rds_pe_chk (
     );
 
   masked_up_lane_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) normal && !up_ok_i |=> u_reg == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && normal && !up_ok_i |=> u_reg == 0)
   else $error("rds_pe_chk: u lane toward a masked up neighbour is %0d", u_reg);
 
   masked_left_lane_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) normal && !left_ok_i |=> v_reg == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && normal && !left_ok_i |=> v_reg == 0)
   else $error("rds_pe_chk: v lane toward a masked left neighbour is %0d", v_reg);
 
   // Hold without advance
   state_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !advance_i |=> state === $past(state))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !advance_i |=> state === $past(state))
   else $error("rds_pe_chk: a register moved while advance was low");
 
   // Direction byte
   direction_byte_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) !dir_reg[7] && dir_reg[2:0] <= `RDS_ORIGIN_ZERO)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> !dir_reg[7] && dir_reg[2:0] <= `RDS_ORIGIN_ZERO)
   else $error("rds_pe_chk: direction byte %02h", dir_reg);
 
   direction_only_for_normal :
-  assert property (@(posedge clk) disable iff (!rst_n) advance_i |=> dir_valid_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && advance_i |=> dir_valid_reg == $past(
       cell_kind_i == `RDS_CELL_NORMAL
   ))
   else $error("rds_pe_chk: direction valid does not follow the cell kind");

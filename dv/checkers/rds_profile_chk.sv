@@ -31,31 +31,39 @@ module rds_profile_chk #(
   localparam int COUNT_W = `RDS_SET_COUNT_W;
   localparam int COPY_CYCLES = 40;
 
-  function automatic logic [COUNT_W-1:0] count_of(logic [SET_W-1:0] set);
-    return count_reg[set*COUNT_W+:COUNT_W];
+  // Pick the count of one set
+  // The counts are passed in, because a function that reads count_reg itself
+  // sees its current value in a property instead of the sampled one.
+  function automatic logic [COUNT_W-1:0] count_of(logic [SETS*COUNT_W-1:0] counts,
+                                                  logic [SET_W-1:0] set);
+    return counts[set*COUNT_W+:COUNT_W];
   endfunction
+
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
 
   // No row of a set is written while jobs hold it
   a_write_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_write_reg |-> count_of(
-      copy_set_reg
-  ) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && copy_write_reg |-> count_of(count_reg, copy_set_reg) == '0)
   else
     $error(
-        "rds_profile: set %0d written while %0d jobs hold it", copy_set_reg, count_of(copy_set_reg)
+        "rds_profile: set %0d written while %0d jobs hold it",
+        $sampled(copy_set_reg),
+        count_of($sampled(count_reg), $sampled(copy_set_reg))
     );
 
   // A copy ends within 40 cycles
   a_copy_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      busy_reg
-  ) |-> ##[1:COPY_CYCLES] !busy_reg)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $rose(busy_reg) |-> ##[1:COPY_CYCLES] !busy_reg)
   else $error("rds_profile: publish copy of set %0d runs too long", copy_set_reg);
 
   // Staging writes wait for the copy
   a_stage_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    busy_reg && cfg_wr_valid_i && (cfg_addr_i[15:10] == 6'b010000 || cfg_addr_i[15:2] == 14'h1100) |->
+    rst_n && busy_reg && cfg_wr_valid_i &&
+      (cfg_addr_i[15:10] == 6'b010000 || cfg_addr_i[15:2] == 14'h1100) |->
       !cfg_wr_ready_o)
   else $error("rds_profile: staging write at %h accepted during a copy", cfg_addr_i);
 
@@ -77,12 +85,12 @@ module rds_profile_chk #(
 
     a_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      releases <= int'(count_reg[s*COUNT_W+:COUNT_W]) + grants)
+      rst_n |-> releases <= int'(count_reg[s*COUNT_W+:COUNT_W]) + grants)
     else $error("rds_profile: set %0d released more often than it was acquired", s);
 
     a_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      int'(count_reg[s*COUNT_W+:COUNT_W]) + grants - releases < (1 << COUNT_W))
+      rst_n |-> int'(count_reg[s*COUNT_W+:COUNT_W]) + grants - releases < (1 << COUNT_W))
     else $error("rds_profile: count of set %0d wraps", s);
 
     // Keep last cycle's count and its changes
@@ -100,7 +108,7 @@ module rds_profile_chk #(
 
     a_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-      expect_valid_reg |-> int'(count_reg[s*COUNT_W+:COUNT_W]) == expect_count_reg)
+      rst_n && expect_valid_reg |-> int'(count_reg[s*COUNT_W+:COUNT_W]) == expect_count_reg)
     else $error("rds_profile: count of set %0d moved wrongly", s);
   end
 
@@ -111,24 +119,26 @@ module rds_profile_chk #(
 
     a_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (acq_grant_o[a] || acq_unpub_o[a]) |-> acq_valid_i[a] && !(acq_grant_o[a] && acq_unpub_o[a]))
+      rst_n && (acq_grant_o[a] || acq_unpub_o[a]) |->
+        acq_valid_i[a] && !(acq_grant_o[a] && acq_unpub_o[a]))
     else $error("rds_profile: leader %0d got two answers", a);
 
     a_grant_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-      acq_grant_o[a] |-> valid_reg[acq_set] && !(busy_reg && copy_set_reg == acq_set))
+      rst_n && acq_grant_o[a] |-> valid_reg[acq_set] && !(busy_reg && copy_set_reg == acq_set))
     else $error("rds_profile: leader %0d granted set %0d while not valid or busy", a, acq_set);
 
     a_unpub :
     assert property (@(posedge clk) disable iff (!rst_n)
-      acq_valid_i[a] && !valid_reg[acq_set] |-> acq_unpub_o[a])
+      rst_n && acq_valid_i[a] && !valid_reg[acq_set] |-> acq_unpub_o[a])
     else $error("rds_profile: leader %0d acquired set %0d, which is not published", a, acq_set);
 
     a_read_held :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_en_i[a] |-> count_of(
-        rd_set
-    ) != '0 && !(busy_reg && copy_set_reg == rd_set))
-    else $error("rds_profile: leader %0d read set %0d, which it does not hold", a, rd_set);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && rd_en_i[a] |-> count_of(count_reg, rd_set) != '0 &&
+          !(busy_reg && copy_set_reg == rd_set))
+    else
+      $error("rds_profile: leader %0d read set %0d, which it does not hold", a, $sampled(rd_set));
   end
 
 endmodule

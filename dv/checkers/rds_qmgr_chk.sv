@@ -56,60 +56,63 @@ module rds_qmgr_chk (
   assert property (@(posedge clk) s_axil_awready |-> s_axil_awvalid && s_axil_wvalid)
   else $error("rds_qmgr: write accepted without address and data");
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |-> !s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_awready |-> !s_axil_bvalid)
   else $error("rds_qmgr: write accepted while a response waits");
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> !s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_arready |-> !s_axil_rvalid)
   else $error("rds_qmgr: read accepted while a response waits");
 
   a_bvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
+    rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
   else $error("rds_qmgr: write response dropped before it was taken");
 
   a_rvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+    rst_n && s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
   else $error("rds_qmgr: read response changed before it was taken");
 
   a_bvalid_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |=> s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_awready |=> s_axil_bvalid)
   else $error("rds_qmgr: no write response the cycle after the write");
 
   a_rvalid_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |=> s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_arready |=> s_axil_rvalid)
   else $error("rds_qmgr: no read response the cycle after the read");
 
   a_staging_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_wr_valid_o && !cfg_wr_ready_i |-> !s_axil_awready)
+    rst_n && cfg_wr_valid_o && !cfg_wr_ready_i |-> !s_axil_awready)
   else $error("rds_qmgr: staging write accepted while the profile unit stalls it");
 
   // Descriptor read requests
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_addr_o))
+    rst_n && req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_addr_o))
   else $error("rds_qmgr: descriptor request changed before it was taken");
 
   a_req_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid_o |-> req_len_o == `RDS_DESC_BYTES && req_addr_o[5:0] == 6'd0)
+    rst_n && req_valid_o |-> req_len_o == `RDS_DESC_BYTES && req_addr_o[5:0] == 6'd0)
   else $error("rds_qmgr: descriptor request of %0d bytes at %h", req_len_o, req_addr_o);
 
   // Picks to the group leaders
   a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_valid_o))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(pick_valid_o))
   else $error("rds_qmgr: descriptor offered to several leaders");
 
   a_pick_leader :
-  assert property (@(posedge clk) disable iff (!rst_n) (pick_valid_o & ~leader_mask) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> (pick_valid_o & ~leader_mask) == '0)
   else $error("rds_qmgr: descriptor offered to an array that leads no group");
 
   a_pick_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pick_valid_o & ~pick_ready_i) != '0 |=>
+    rst_n && (pick_valid_o & ~pick_ready_i) != '0 |=>
       pick_valid_o == $past(pick_valid_o) && $stable(pick_desc_o) && $stable(pick_ctx_o))
   else $error("rds_qmgr: offered descriptor changed before it was taken");
 
@@ -118,32 +121,34 @@ module rds_qmgr_chk (
   generate
     for (q = 0; q < `RDS_NUM_QUEUES; q = q + 1) begin : g_queue
       a_pick_eligible :
-      assert property (@(posedge clk) disable iff (!rst_n) pick[q] |-> eligible[q] && !part_pending)
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n && pick[q] |-> eligible[q] && !part_pending)
       else $error("rds_qmgr: queue %0d picked while not eligible", q);
 
       a_pick_group :
       assert property (@(posedge clk) disable iff (!rst_n)
-        pick[q] |-> leader_mask[queue_leader[q*2+:2]])
+        rst_n && pick[q] |-> leader_mask[queue_leader[q*2+:2]])
       else $error("rds_qmgr: queue %0d picked for an array that leads no group", q);
     end
   endgenerate
 
   a_pick_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(pick) <= `RDS_NUM_ARRAYS)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> $countones(pick) <= `RDS_NUM_ARRAYS)
   else $error("rds_qmgr: more picks than groups in one cycle");
 
   // Cover the main events
   c_pick :
-  cover property (@(posedge clk) disable iff (!rst_n) pick != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && pick != '0);
 
   c_dispatch :
-  cover property (@(posedge clk) disable iff (!rst_n) disp_valid_i != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && disp_valid_i != '0);
 
   c_done :
-  cover property (@(posedge clk) disable iff (!rst_n) done_valid_i);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && done_valid_i);
 
   c_irq :
-  cover property (@(posedge clk) disable iff (!rst_n) irq_o);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && irq_o);
 
 endmodule
 
@@ -194,43 +199,43 @@ module rds_qmgr_queue_chk (
 
   // A pick only for an eligible queue
   a_pick_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_i |-> eligible_o)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pick_i |-> eligible_o)
   else $error("rds_qmgr: queue picked while not eligible");
 
   // Completions in order: the producer index moves by one, past a record that returned OKAY
   a_prod_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) && !$past(irq_clear_o) |->
+    rst_n && $past(rst_n) && !$past(irq_clear_o) |->
       cpl_prod_reg == $past(cpl_prod_reg) || cpl_prod_reg == $past(cpl_prod_reg) + 1'b1)
   else $error("rds_qmgr: completion producer index jumped from %0d to %0d", $past(cpl_prod_reg),
               cpl_prod_reg);
 
   a_prod_after_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    visible_o |-> (done_ok && done_seq_i == cpl_prod_reg) ||
+    rst_n && visible_o |-> (done_ok && done_seq_i == cpl_prod_reg) ||
                   (early_ok_reg && early_ok_seq_reg == cpl_prod_reg))
   else $error("rds_qmgr: record %0d made visible without its OKAY", cpl_prod_reg);
 
   // Jobs in flight never wrap
   a_flight_range :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_reg <= 5'd16)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> flight_reg <= 5'd16)
   else $error("rds_qmgr: %0d jobs in flight on one queue", flight_reg);
 
   a_early_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_ok && done_trap_i && done_seq_i != cpl_prod_reg |-> !early_valid_reg ||
+    rst_n && done_ok && done_trap_i && done_seq_i != cpl_prod_reg |-> !early_valid_reg ||
       early_seq_reg == done_seq_i)
   else $error("rds_qmgr: second early trap record %0d while %0d waits", done_seq_i, early_seq_reg);
 
   a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) state_reg <= `RDS_QSTATE_DRAINING)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> state_reg <= `RDS_QSTATE_DRAINING)
   else $error("rds_qmgr: queue state %0d", state_reg);
 
   c_early_record :
-  cover property (@(posedge clk) disable iff (!rst_n) early_valid_reg && visible_o);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && early_valid_reg && visible_o);
 
   c_halted :
-  cover property (@(posedge clk) disable iff (!rst_n) state_reg == `RDS_QSTATE_HALTED);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && state_reg == `RDS_QSTATE_HALTED);
 
 endmodule
 

@@ -63,10 +63,13 @@ module rds_rdma_chk #(
     end
   end
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
+
   // Address channel holds its request until taken
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=>
+    rst_n && m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -79,7 +82,7 @@ module rds_rdma_chk #(
   // Bursts are legal INCR bursts inside one 4 KiB page
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> m_axi_arlen < 8'd16 && m_axi_araddr[3:0] == 4'd0 &&
+    rst_n && m_axi_arvalid |-> m_axi_arlen < 8'd16 && m_axi_araddr[3:0] == 4'd0 &&
       m_axi_arsize == `RDS_AXI_SIZE_16B && m_axi_arburst == `RDS_AXI_BURST_INCR)
   else
     $error(
@@ -88,21 +91,24 @@ module rds_rdma_chk #(
 
   a_ar_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> 13'(m_axi_araddr[11:0]) + 13'((m_axi_arlen + 8'd1) * 16) <= 13'h1000)
+    rst_n && m_axi_arvalid |-> 13'(m_axi_araddr[11:0]) + 13'((m_axi_arlen + 8'd1) * 16) <= 13'h1000)
   else $error("rds_rdma: burst at %h of %0d beats crosses 4 KiB", m_axi_araddr, m_axi_arlen + 1);
 
   // At most 16 reads outstanding, each on its own ID
   a_ar_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> outstanding_count_reg < 5'(IDS))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ar_take |-> outstanding_count_reg < 5'(IDS))
   else $error("rds_rdma: a 17th read issued");
 
   a_ar_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !outstanding_reg[m_axi_arid])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ar_take |-> !outstanding_reg[m_axi_arid])
   else $error("rds_rdma: read issued on ID %0d, which is outstanding", m_axi_arid);
 
   a_r_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    r_take |-> outstanding_reg[m_axi_rid] && (m_axi_rlast == (beats_left_reg[m_axi_rid] == 9'd1)))
+    rst_n && r_take |->
+      outstanding_reg[m_axi_rid] && (m_axi_rlast == (beats_left_reg[m_axi_rid] == 9'd1)))
   else $error("rds_rdma: beat on ID %0d does not belong to an outstanding burst", m_axi_rid);
 
   // Returns are always taken and nothing moves in reset
@@ -155,12 +161,12 @@ module rds_rdma_chk #(
 
     a_req_len :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_take |-> len[3:0] == 4'd0 && len != '0 && len <= 16'h1000)
+      rst_n && req_take |-> len[3:0] == 4'd0 && len != '0 && len <= 16'h1000)
     else $error("rds_rdma: requester %0d asked for %0d bytes", r, len);
 
     a_rsp_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid_o[r] && !rsp_ready_i[r] |=> rsp_valid_o[r] &&
+      rst_n && rsp_valid_o[r] && !rsp_ready_i[r] |=> rsp_valid_o[r] &&
         $stable(
         rsp_data_o[r*`RDS_AXI_DATA_W+:`RDS_AXI_DATA_W]
     ) && $stable(
@@ -172,7 +178,8 @@ module rds_rdma_chk #(
 
     a_rsp_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid_o[r] |-> head_reg != tail_reg && rsp_last_o[r] == (taken_reg + 9'd1 == expect_beats))
+      rst_n && rsp_valid_o[r] |->
+        head_reg != tail_reg && rsp_last_o[r] == (taken_reg + 9'd1 == expect_beats))
     else $error("rds_rdma: requester %0d got a beat out of its request order", r);
   end
 

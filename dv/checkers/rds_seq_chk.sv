@@ -47,72 +47,75 @@ module rds_seq_chk (
   // The band lies inside the matrix on the current anti-diagonal
   wire filled = (lo_reg >= 1) && (l_reg > bottom_reg);
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
+
   // Handshakes hold until taken
   p_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lead_i && job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
+      rst_n && lead_i && job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
   p_q_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lead_i && q_valid_i && !q_ready_o |=> q_valid_i && $stable(q_prow_i));
+      rst_n && lead_i && q_valid_i && !q_ready_o |=> q_valid_i && $stable(q_prow_i));
   p_t_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lead_i && t_valid_i && !t_ready_o |=> t_valid_i && $stable(t_sym_i));
+      rst_n && lead_i && t_valid_i && !t_ready_o |=> t_valid_i && $stable(t_sym_i));
 
   // Jobs fit the group
   p_band_matches_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> job_i[`RDS_JOB_BAND] == band_i);
+      rst_n && accept |-> job_i[`RDS_JOB_BAND] == band_i);
   p_start_without_result :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start_o |-> !res_wait_i);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && job_start_o |-> !res_wait_i);
   p_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> inflight_reg <= 2'd2);
   p_leader_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lead_i |-> !job_ready_o && !q_ready_o && !t_ready_o && !cmd_o[`RDS_CMD_VALID]);
+      rst_n && !lead_i |-> !job_ready_o && !q_ready_o && !t_ready_o && !cmd_o[`RDS_CMD_VALID]);
 
   // One move per anti-diagonal, within the rules
   p_one_move :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_o[`RDS_CMD_VALID] |-> !(cmd_o[`RDS_CMD_MASK_UP] && cmd_o[`RDS_CMD_MASK_LEFT]));
+      rst_n && cmd_o[`RDS_CMD_VALID] |-> !(cmd_o[`RDS_CMD_MASK_UP] && cmd_o[`RDS_CMD_MASK_LEFT]));
   p_move_when_needed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go |-> (move_down || move_right) == need_move);
+      rst_n && go |-> (move_down || move_right) == need_move);
   p_lo_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && !accept |=> (lo_reg == $past(lo_reg)) || (lo_reg == $past(lo_reg) + 18'sd1));
+      rst_n && go && !accept |=> (lo_reg == $past(lo_reg)) || (lo_reg == $past(lo_reg) + 18'sd1));
   p_forced_right :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && need_move && rule_right |-> move_right);
+      rst_n && go && need_move && rule_right |-> move_right);
   p_forced_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && need_move && !rule_right && rule_down |-> move_down);
+      rst_n && go && need_move && !rule_right && rule_down |-> move_down);
 
   // Steering results always arrive in time
   p_steer_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == STATE_RUN |-> !steer_wait);
+      rst_n && state_reg == STATE_RUN |-> !steer_wait);
 
   // One residue per anti-diagonal once the band is inside the matrix
   p_fill_one_residue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && filled |-> !(need_q && need_t));
+      rst_n && go && filled |-> !(need_q && need_t));
   p_down_takes_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && filled && need_move && move_down && (q_next_reg <= m_reg) |-> need_q);
+      rst_n && go && filled && need_move && move_down && (q_next_reg <= m_reg) |-> need_q);
   p_right_takes_column :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && filled && need_move && move_right && (t_next_reg <= n_reg) |-> need_t);
+      rst_n && go && filled && need_move && move_right && (t_next_reg <= n_reg) |-> need_t);
   p_flush_takes_none :
   assert property (@(posedge clk) disable iff (!rst_n)
-      is_flush |-> !need_q && !need_t);
+      rst_n && is_flush |-> !need_q && !need_t);
 
   // Coverage of the phases
   c_fill_two_residues :
-  cover property (@(posedge clk) disable iff (!rst_n) go && need_q && need_t);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && go && need_q && need_t);
   c_steady :
-  cover property (@(posedge clk) disable iff (!rst_n) go && filled && need_move);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && go && filled && need_move);
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && is_flush);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && accept && is_flush);
 
 endmodule
 

@@ -62,80 +62,85 @@ module rds_wrback_chk (
   assert property (@(posedge clk) rst_n |-> m_axi_bready)
   else $error("rds_wrback: write response not ready");
 
+  // Properties also take the sampled rst_n, because disable iff reads the live
+  // reset, which is high again at the edge that ends a reset.
+
   // Address and data held until taken
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) &&
+    rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) &&
       $stable(m_axi_awlen) && $stable(m_axi_awid))
   else $error("rds_wrback: write address changed before it was taken");
 
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
+    rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
       $stable(m_axi_wstrb) && $stable(m_axi_wlast))
   else $error("rds_wrback: write data changed before it was taken");
 
   // Burst shape
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> m_axi_awid == `RDS_AXI_WRITE_ID && m_axi_awsize == `RDS_AXI_SIZE_16B &&
+    rst_n && m_axi_awvalid |->
+      m_axi_awid == `RDS_AXI_WRITE_ID && m_axi_awsize == `RDS_AXI_SIZE_16B &&
       m_axi_awburst == `RDS_AXI_BURST_INCR && m_axi_awlen < 8'd16 && m_axi_awaddr[3:0] == 4'd0)
   else $error("rds_wrback: bad write burst at %h", m_axi_awaddr);
 
   a_aw_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> (m_axi_awaddr[11:4] + {4'd0, m_axi_awlen[3:0]}) < 9'd256)
+    rst_n && m_axi_awvalid |-> (m_axi_awaddr[11:4] + {4'd0, m_axi_awlen[3:0]}) < 9'd256)
   else $error("rds_wrback: burst at %h crosses 4 KiB", m_axi_awaddr);
 
   // Data only after its address, last on the last beat
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> bursts_sent > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_axi_wvalid |-> bursts_sent > 0)
   else $error("rds_wrback: write data ahead of its address");
 
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid |-> m_axi_wlast == (beats_left == 1))
+    rst_n && m_axi_wvalid |-> m_axi_wlast == (beats_left == 1))
   else $error("rds_wrback: WLAST on the wrong beat");
 
   // At most eight writes outstanding
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= `RDS_AXI_MAX_WRITES)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> outstanding <= `RDS_AXI_MAX_WRITES)
   else $error("rds_wrback: %0d writes outstanding", outstanding);
 
   a_aw_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> outstanding < `RDS_AXI_MAX_WRITES)
+    rst_n && m_axi_awvalid |-> outstanding < `RDS_AXI_MAX_WRITES)
   else $error("rds_wrback: write issued with eight outstanding");
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> outstanding > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_axi_bvalid |-> outstanding > 0)
   else $error("rds_wrback: write response with no write outstanding");
 
   a_fifo_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-    4'(out_tail_reg - out_head_reg) == 4'(outstanding))
+    rst_n |-> 4'(out_tail_reg - out_head_reg) == 4'(outstanding))
   else $error("rds_wrback: outstanding list out of step with the bus");
 
   // Completions taken only when offered
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) (cmp_ready_o & ~cmp_valid_i) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> (cmp_ready_o & ~cmp_valid_i) == '0)
   else $error("rds_wrback: completion taken that was not offered");
 
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmp_ready_o))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(cmp_ready_o))
   else $error("rds_wrback: several completions taken in one cycle");
 
   // One plain record per queue on the bus at a time
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid_o && !done_trap_o && $past(m_axi_bvalid) |-> busy_reg[done_queue_o])
+    rst_n && $past(rst_n) && done_valid_o && !done_trap_o && $past(m_axi_bvalid) |->
+      busy_reg[done_queue_o])
   else $error("rds_wrback: record of queue %0d returned while none was outstanding", done_queue_o);
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding == `RDS_AXI_MAX_WRITES);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && outstanding == `RDS_AXI_MAX_WRITES);
 
   c_release :
-  cover property (@(posedge clk) disable iff (!rst_n) rel_valid_o);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && rel_valid_o);
 
 endmodule
 
