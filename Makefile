@@ -36,7 +36,7 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
 .PHONY: ci lint test elab synth model formal coverage mutants util clean versions
 
 ci:
-	@status=0; for target in lint test elab; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+	@status=0; for target in lint test elab mutants; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 lint:
 	@mkdir -p $(BUILD_DIR)/checks; status=0; \

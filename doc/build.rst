@@ -12,7 +12,7 @@ Targets
 ================  ============================================================================
 Target            What it does
 ================  ============================================================================
-``make ci``       ``lint``, ``test`` and ``elab``, as continuous integration runs them
+``make ci``       ``lint``, ``test``, ``elab`` and ``mutants``, as continuous integration runs them
 ``make lint``     Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``
 ``make test``     every ``sim`` and ``c`` test of the test list
 ``make elab``     the synthesis design check on every top: no latch, combinational loop,
@@ -28,7 +28,7 @@ Target            What it does
 ``make clean``    removes ``build/``
 ================  ============================================================================
 
-``make ci`` runs all three of its targets even when one fails, so that you see every failure at
+``make ci`` runs all four of its targets even when one fails, so that you see every failure at
 once. ``JOBS`` sets how many tests run at a time (all cores by default). ``RTL_DIR`` points the
 lint and design check at another folder, which you can use to try the flow on a scratch design.
 
