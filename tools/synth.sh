@@ -27,7 +27,14 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RV
 done
 
 # Add macro libraries last, because the first library sets the units
-SYNTH_LIBS+=${MACRO_LIBS:-}
+if [[ -z ${MACRO_LIBS+set} ]]; then
+  MACRO_LIBS=""
+  for model in $(grep -h '\.v$' dv/models/models.f 2>/dev/null); do
+    macro=$(basename "$model" .v)
+    [[ -f $lib_dir/$macro.lib ]] && MACRO_LIBS+="$lib_dir/$macro.lib "
+  done
+fi
+SYNTH_LIBS+=$MACRO_LIBS
 SYNTH_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
 export SYNTH_LIBS SYNTH_DONT_USE
 
