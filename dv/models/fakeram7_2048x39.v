@@ -1,7 +1,7 @@
 // Simulation model of fakeram7_2048x39
 
 module fakeram7_2048x39 (
-    output reg  [38:0] rd_out,
+    output wire [38:0] rd_out,
     input  wire [10:0] addr_in,
     input  wire        we_in,
     input  wire [38:0] wd_in,
@@ -9,38 +9,17 @@ module fakeram7_2048x39 (
     input  wire        ce_in
 );
 
-  localparam WIDTH = 39;
-  localparam DEPTH = 2048;
-
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  integer k;
-
-  // Start with every word unknown so that a read before a write shows
-  initial begin
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      mem[k] = {WIDTH{1'bx}};
-    end
-  end
-
-  // Access one word, leaving read data unknown after a write
-  always @(posedge clk) begin
-    if (ce_in === 1'b1) begin
-      if (^{we_in, addr_in} === 1'bx) begin
-        $display("%m: unknown write enable or address at %0t", $time);
-        for (k = 0; k < DEPTH; k = k + 1) begin
-          mem[k] <= {WIDTH{1'bx}};
-        end
-        rd_out <= {WIDTH{1'bx}};
-      end else if (we_in) begin
-        mem[addr_in] <= wd_in;
-        rd_out <= {WIDTH{1'bx}};
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end else if (ce_in !== 1'b0) begin
-      $display("%m: unknown chip enable at %0t", $time);
-      rd_out <= {WIDTH{1'bx}};
-    end
-  end
+  rds_sim_sram #(
+      .WIDTH (39),
+      .DEPTH (2048),
+      .ADDR_W(11)
+  ) u_sram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 
 endmodule

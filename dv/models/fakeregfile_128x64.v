@@ -1,7 +1,7 @@
 // Simulation model of fakeregfile_128x64
 
 module fakeregfile_128x64 (
-    output reg  [63:0] rdata_out,
+    output wire [63:0] rdata_out,
     input  wire [ 6:0] raddr_in,
     input  wire [ 6:0] waddr_in,
     input  wire [63:0] wdata_in,
@@ -12,47 +12,20 @@ module fakeregfile_128x64 (
     input  wire        rclk
 );
 
-  localparam WIDTH = 64;
-  localparam DEPTH = 128;
-
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  integer k;
-
-  // Start with every word unknown so that a read before a write shows
-  initial begin
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      mem[k] = {WIDTH{1'bx}};
-    end
-  end
-
-  // Write the masked bits of one word
-  always @(posedge wclk) begin
-    if (wen_in === 1'b1) begin
-      if (^waddr_in === 1'bx) begin
-        $display("%m: unknown write address at %0t", $time);
-        for (k = 0; k < DEPTH; k = k + 1) begin
-          mem[k] <= {WIDTH{1'bx}};
-        end
-      end else begin
-        mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-      end
-    end else if (wen_in !== 1'b0) begin
-      $display("%m: unknown write enable at %0t", $time);
-    end
-  end
-
-  // Read one word, unknown while the same word is written
-  always @(posedge rclk) begin
-    if (ren_in === 1'b1) begin
-      if (wen_in !== 1'b0 && raddr_in === waddr_in) begin
-        rdata_out <= {WIDTH{1'bx}};
-      end else begin
-        rdata_out <= mem[raddr_in];
-      end
-    end else if (ren_in !== 1'b0) begin
-      $display("%m: unknown read enable at %0t", $time);
-      rdata_out <= {WIDTH{1'bx}};
-    end
-  end
+  rds_sim_regfile #(
+      .WIDTH (64),
+      .DEPTH (128),
+      .ADDR_W(7)
+  ) u_regfile (
+      .rdata_out(rdata_out),
+      .raddr_in (raddr_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .wen_in   (wen_in),
+      .ren_in   (ren_in),
+      .wclk     (wclk),
+      .rclk     (rclk)
+  );
 
 endmodule
