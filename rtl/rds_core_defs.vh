@@ -12,8 +12,9 @@
 `define RDS_TAG_LAST 2
 `define RDS_TAG_D 18:3
 `define RDS_TAG_LO 34:19
+`define RDS_TAG_TRAP 35
 `define RDS_TAG_SLOT 6:3
-`define RDS_TAG_W 35
+`define RDS_TAG_W 36
 
 // Reduction fields of the previous command
 `define RDS_RED_REAL 0
@@ -23,8 +24,8 @@
 `define RDS_RED_LROW_POS 25:18
 `define RDS_RED_LCOL_OK 26
 `define RDS_RED_LCOL_POS 34:27
-`define RDS_RED_TAG 69:35
-`define RDS_RED_W 70
+`define RDS_RED_TAG 70:35
+`define RDS_RED_W 71
 
 // Group command, sequencer to arrays
 `define RDS_CMD_VALID 0
@@ -53,21 +54,21 @@
 `define RDS_CMD_INJ 358
 `define RDS_CMD_INJ_POS 366:359
 `define RDS_CMD_TSYM 371:367
-`define RDS_CMD_RED 441:372
-`define RDS_CMD_W 442
+`define RDS_CMD_RED 442:372
+`define RDS_CMD_W 443
 
 // Array partial reduction
 `define RDS_PRT_VALID 0
-`define RDS_PRT_TAG 35:1
-`define RDS_PRT_COUNT 42:36
-`define RDS_PRT_MAX_V 43
-`define RDS_PRT_MAX_S 75:44
-`define RDS_PRT_MAX_O 83:76
-`define RDS_PRT_LROW_V 84
-`define RDS_PRT_LROW_S 116:85
-`define RDS_PRT_LCOL_V 117
-`define RDS_PRT_LCOL_S 149:118
-`define RDS_PRT_W 150
+`define RDS_PRT_TAG 36:1
+`define RDS_PRT_COUNT 43:37
+`define RDS_PRT_MAX_V 44
+`define RDS_PRT_MAX_S 76:45
+`define RDS_PRT_MAX_O 84:77
+`define RDS_PRT_LROW_V 85
+`define RDS_PRT_LROW_S 117:86
+`define RDS_PRT_LCOL_V 118
+`define RDS_PRT_LCOL_S 150:119
+`define RDS_PRT_W 151
 
 // Array edge scores
 `define RDS_EDGE_VALID 0

@@ -142,7 +142,8 @@
 `define RDS_ADS_LAST 179
 `define RDS_ADS_CELLS 188:180
 `define RDS_ADS_EPOCH 189
-`define RDS_ADS_W 190
+`define RDS_ADS_TRAP 190
+`define RDS_ADS_W 191
 
 // AXI
 `define RDS_AXI_DATA_W 128

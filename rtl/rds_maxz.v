@@ -7,6 +7,7 @@ module rds_maxz (
     input  wire                   rst_n,
     input  wire                   job_start_i,
     input  wire [ `RDS_JOB_W-1:0] job_i,
+    input  wire                   abort_i,
     input  wire                   ads_valid_i,
     input  wire [ `RDS_ADS_W-1:0] ads_i,
     output wire                   term_o,
@@ -68,6 +69,7 @@ module rds_maxz (
   reg [PARAM_W-1:0] slot_bonus_reg[0:SLOT_COUNT-1];
   reg [PARAM_W-1:0] slot_tag_reg[0:SLOT_COUNT-1];
   reg slot_epoch_reg[0:SLOT_COUNT-1];
+  reg [SLOT_COUNT-1:0] slot_abort_reg;
 
   // Front state
   reg [PTR_W-1:0] front_ptr_reg;
@@ -148,6 +150,7 @@ module rds_maxz (
   reg [TERM_W-1:0] term_reason_reg;
   reg fin_valid_reg;
   reg [DIAG_W-1:0] fin_d_reg;
+  reg fin_last_ok_reg;
   reg [TERM_W-1:0] fin_reason_reg;
   reg [SCORE_W-1:0] fin_last_max_reg;
   reg [SCORE_W-1:0] fin_gmax_reg;
@@ -389,6 +392,8 @@ module rds_maxz (
   wire [COORD_W-1:0] s5_lcol_i = s5_ads_reg[`RDS_ADS_LCOL_I];
   wire s5_last = s5_ads_reg[`RDS_ADS_LAST];
   wire [CELLS_IN_W-1:0] s5_cells = s5_ads_reg[`RDS_ADS_CELLS];
+  wire s5_trap = s5_ads_reg[`RDS_ADS_TRAP];
+  wire [SLOT_W-1:0] s5_slot = s5_ptr_reg[SLOT_W-1:0];
   wire unused_s5_bits = ^{s5_ads_reg[`RDS_ADS_ANY], s5_ads_reg[`RDS_ADS_EPOCH]};
 
   // Accept the next anti-diagonal of the job
@@ -396,38 +401,58 @@ module rds_maxz (
   wire extend = s5_valid_reg && s5_ok_reg && !s5_first_reg && live_reg &&
       (s5_ptr_reg == context_ptr_reg) && (s5_d == expect_d_reg);
   wire accept = activate || extend;
-  wire terminate = accept && (s5_zfire_reg || s5_last);
-  wire [TERM_W-1:0] reason = s5_zfire_reg ? `RDS_TERM_ZDROP : `RDS_TERM_END;
+  wire terminate = accept && (s5_trap || s5_zfire_reg || s5_last);
+
+  // Find the target of an abort: the waiting result, the finished job, the
+  // job ending now, or else the oldest job still running
+  wire res_hold = res_valid_reg && !res_ready_i;
+  wire abort_res = abort_i && res_hold;
+  wire abort_fin = abort_i && !res_hold && fin_valid_reg;
+  wire abort_end = abort_i && !res_hold && !fin_valid_reg && terminate;
+  wire abort_run = abort_i && !res_hold && !fin_valid_reg && !terminate;
+  wire [PTR_W-1:0] oldest_ptr = context_ptr_reg +
+      {{(PTR_W - 1) {1'b0}}, context_any_reg && !live_reg};
+  wire [SLOT_W-1:0] oldest_slot = oldest_ptr[SLOT_W-1:0];
+
+  // A trap applies before anything else of its anti-diagonal
+  wire trap_end = s5_trap || slot_abort_reg[s5_slot] || abort_end;
+  wire [TERM_W-1:0] reason = trap_end ? `RDS_TERM_TRAP :
+      (s5_zfire_reg ? `RDS_TERM_ZDROP : `RDS_TERM_END);
+  wire use_diag = !s5_trap;
+  wire end_last_ok = !(s5_trap && activate);
+  wire [DIAG_W-1:0] end_d = !s5_trap ? s5_d : (activate ? {DIAG_W{1'b0}} : s5_d - DIAG_ONE);
 
   // Update the global maximum
   wire signed [SCORE_W-1:0] gmax_base = activate ? {SCORE_W{1'b0}} : gmax_reg;
   wire [COORD_W-1:0] gmax_i_base = activate ? {COORD_W{1'b0}} : gmax_i_reg;
   wire [COORD_W-1:0] gmax_j_base = activate ? {COORD_W{1'b0}} : gmax_j_reg;
-  wire signed [SCORE_W-1:0] gmax_after = s5_better_reg ? s5_max : gmax_base;
-  wire [COORD_W-1:0] gmax_i_after = s5_better_reg ? s5_max_i : gmax_i_base;
-  wire [COORD_W-1:0] gmax_j_after = s5_better_reg ? s5_max_j : gmax_j_base;
+  wire gmax_take = s5_better_reg && use_diag;
+  wire signed [SCORE_W-1:0] gmax_after = gmax_take ? s5_max : gmax_base;
+  wire [COORD_W-1:0] gmax_i_after = gmax_take ? s5_max_i : gmax_i_base;
+  wire [COORD_W-1:0] gmax_j_after = gmax_take ? s5_max_j : gmax_j_base;
 
   // Update the end maxima
-  wire mqe_take = s5_lrow_ok && (activate || !mqe_ok_reg || (s5_lrow > mqe_reg));
+  wire mqe_take = use_diag && s5_lrow_ok && (activate || !mqe_ok_reg || (s5_lrow > mqe_reg));
   wire mqe_ok_after = mqe_take || (!activate && mqe_ok_reg);
   wire signed [SCORE_W-1:0] mqe_after = mqe_take ? s5_lrow : mqe_reg;
   wire [COORD_W-1:0] mqe_j_after = mqe_take ? s5_lrow_j : mqe_j_reg;
   wire [WIDE_W-1:0] mqe_bonus_after = mqe_take ? s5_lrow_bonus_reg : mqe_bonus_reg;
 
-  wire mte_take = s5_lcol_ok && (activate || !mte_ok_reg || (s5_lcol > mte_reg));
+  wire mte_take = use_diag && s5_lcol_ok && (activate || !mte_ok_reg || (s5_lcol > mte_reg));
   wire mte_ok_after = mte_take || (!activate && mte_ok_reg);
   wire signed [SCORE_W-1:0] mte_after = mte_take ? s5_lcol : mte_reg;
   wire [COORD_W-1:0] mte_i_after = mte_take ? s5_lcol_i : mte_i_reg;
 
   // Count useful cells
+  wire [CELLS_IN_W-1:0] cells_taken = use_diag ? s5_cells : {CELLS_IN_W{1'b0}};
   wire [CELLS_W-1:0] cells_after = (activate ? {CELLS_W{1'b0}} : cells_reg) +
-      {{(CELLS_W - CELLS_IN_W) {1'b0}}, s5_cells};
+      {{(CELLS_W - CELLS_IN_W) {1'b0}}, cells_taken};
 
   // The commit point stops describing the core's job once this one has
   // ended and another is queued or starting, so it is withdrawn then.
   wire live_next = accept ? !terminate : live_reg;
   wire commit_drop = !live_reg && (job_start_i || pending_any);
-  wire commit_ok_next = accept || (commit_ok_reg && !commit_drop);
+  wire commit_ok_next = accept ? end_last_ok : (commit_ok_reg && !commit_drop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -457,7 +482,7 @@ module rds_maxz (
       end
       if (accept) begin
         expect_d_reg  <= s5_d + DIAG_ONE;
-        commit_d_reg  <= s5_d;
+        commit_d_reg  <= end_d;
         gmax_reg      <= gmax_after;
         gmax_i_reg    <= gmax_i_after;
         gmax_j_reg    <= gmax_j_after;
@@ -482,14 +507,23 @@ module rds_maxz (
     end else begin
       term_reg <= terminate;
       if (terminate) begin
-        term_d_reg      <= s5_d;
+        term_d_reg      <= end_d;
         term_reason_reg <= reason;
       end
     end
   end
 
+  // Mark aborted jobs that have not ended. The slot of a job that starts
+  // now is written here too, and the abort wins if it targets that job.
+  always @(posedge clk) begin
+    if (!rst_n) slot_abort_reg <= {SLOT_COUNT{1'b0}};
+    else begin
+      if (abort_run) slot_abort_reg[oldest_slot] <= 1'b1;
+      if (job_start_i) slot_abort_reg[write_slot] <= abort_run && (oldest_ptr == write_ptr_reg);
+    end
+  end
+
   // Hold the finished job until the result register is free
-  wire [SLOT_W-1:0] s5_slot = s5_ptr_reg[SLOT_W-1:0];
   wire fin_move = fin_valid_reg && (!res_valid_reg || res_ready_i);
   wire fin_valid_next = terminate || (fin_valid_reg && !fin_move);
 
@@ -503,7 +537,8 @@ module rds_maxz (
 
   always @(posedge clk) begin
     if (terminate) begin
-      fin_d_reg         <= s5_d;
+      fin_d_reg         <= end_d;
+      fin_last_ok_reg   <= end_last_ok;
       fin_reason_reg    <= reason;
       fin_last_max_reg  <= s5_max;
       fin_gmax_reg      <= gmax_after;
@@ -524,11 +559,13 @@ module rds_maxz (
     end
   end
 
-  // Choose the result score and end cell by mode
-  wire fin_global = (fin_mode_reg == `RDS_MODE_GLOBAL);
+  // Choose the result score and end cell by mode. A trapped job reports its
+  // global maximum in every mode.
+  wire fin_trapped = (fin_reason_reg == `RDS_TERM_TRAP);
+  wire fin_global = (fin_mode_reg == `RDS_MODE_GLOBAL) && !fin_trapped;
   wire signed [WIDE_W-1:0] fin_bonus_score = fin_mqe_bonus_reg;
   wire signed [WIDE_W-1:0] fin_gmax_wide = {fin_gmax_reg[SCORE_W-1], fin_gmax_reg};
-  wire fin_bonus_wins = (fin_mode_reg == `RDS_MODE_EXTEND) && fin_mqe_ok_reg &&
+  wire fin_bonus_wins = (fin_mode_reg == `RDS_MODE_EXTEND) && !fin_trapped && fin_mqe_ok_reg &&
       (fin_bonus_score > fin_gmax_wide);
   reg [RES_W-1:0] res_next;
 
@@ -556,9 +593,9 @@ module rds_maxz (
     res_next[`RDS_RES_MTE]       = fin_mte_reg;
     res_next[`RDS_RES_MTE_I]     = fin_mte_i_reg;
     res_next[`RDS_RES_MTE_OK]    = fin_mte_ok_reg;
-    res_next[`RDS_RES_TERM]      = fin_reason_reg;
+    res_next[`RDS_RES_TERM]      = abort_fin ? `RDS_TERM_TRAP : fin_reason_reg;
     res_next[`RDS_RES_LAST_D]    = fin_d_reg;
-    res_next[`RDS_RES_LAST_D_OK] = 1'b1;
+    res_next[`RDS_RES_LAST_D_OK] = fin_last_ok_reg;
     res_next[`RDS_RES_CELLS]     = fin_cells_reg;
     res_next[`RDS_RES_TAG]       = fin_tag_reg;
   end
@@ -577,6 +614,8 @@ module rds_maxz (
   always @(posedge clk) begin
     if (fin_move) begin
       res_reg <= res_next;
+    end else if (abort_res) begin
+      res_reg[`RDS_RES_TERM] <= `RDS_TERM_TRAP;
     end
   end
 

@@ -132,6 +132,7 @@ module rds_merge #(
   reg e_valid_reg;
   reg e_epoch_reg;
   reg e_last_reg;
+  reg e_trap_reg;
   reg [`RDS_DIAG_W-1:0] e_d_reg;
   reg [`RDS_COORD_W-1:0] e_lo_reg;
   reg [8:0] e_count_reg;
@@ -146,6 +147,7 @@ module rds_merge #(
     else e_valid_reg <= lead_i && own_valid;
     e_epoch_reg <= own_tag[0];
     e_last_reg <= own_tag[`RDS_TAG_LAST];
+    e_trap_reg <= own_tag[`RDS_TAG_TRAP];
     e_d_reg <= own_tag[`RDS_TAG_D];
     e_lo_reg <= own_tag[`RDS_TAG_LO];
     e_count_reg <= merged_v ? count : 9'd0;
@@ -186,6 +188,7 @@ module rds_merge #(
     ads_reg[`RDS_ADS_LAST] <= e_last_reg;
     ads_reg[`RDS_ADS_CELLS] <= e_count_reg;
     ads_reg[`RDS_ADS_EPOCH] <= e_epoch_reg;
+    ads_reg[`RDS_ADS_TRAP] <= e_trap_reg;
   end
 
   assign steer_valid_o = steer_valid_reg;

@@ -14,9 +14,11 @@ module rds_seq (
     input  wire                       q_valid_i,
     output wire                       q_ready_o,
     input  wire [`RDS_PROF_ROW_W-1:0] q_prow_i,
+    input  wire                       q_bad_i,
     input  wire                       t_valid_i,
     output wire                       t_ready_o,
     input  wire [     `RDS_SYM_W-1:0] t_sym_i,
+    input  wire                       t_bad_i,
     input  wire                       steer_valid_i,
     input  wire [                1:0] steer_jid_i,
     input  wire [                3:0] steer_slot_i,
@@ -26,6 +28,7 @@ module rds_seq (
     input  wire                       term_i,
     input  wire                       res_wait_i,
     input  wire                       res_done_i,
+    input  wire                       abort_i,
     output wire                       job_start_o,
     output wire [     `RDS_CMD_W-1:0] cmd_o,
     output wire [ 4*`RDS_COORD_W-1:0] size_store_o,
@@ -77,6 +80,9 @@ module rds_seq (
   reg cmd_valid_reg;
   reg flush_reg;
   reg job_seen_reg;
+  reg trap_next_reg;
+  reg abort_run_reg;
+  reg abort_start_reg;
 
   // Band state for the next command
   reg signed [CW-1:0] l_reg;
@@ -192,8 +198,14 @@ module rds_seq (
   // Stop on termination of the running job
   wire stop = term_i && (term_jid_reg == jid_reg) && state_run && !is_flush;
 
+  // An aborted job ends with one marker command instead of its next
+  // anti-diagonal. The marker takes no residue and carries the last issued
+  // summary with the trap flag, so the maximum unit always sees the job end.
+  wire mark = state_run && !is_flush && !stop && (abort_run_reg || abort_start_reg);
+
   // Issue
-  wire go = state_run && !stop && !(need_q && !q_valid_i) && !(need_t && !t_valid_i) && !steer_wait;
+  wire go = state_run && !stop && !mark && !(need_q && !q_valid_i) && !(need_t && !t_valid_i) &&
+      !steer_wait;
   wire drain_q = state_drain && (q_next_reg <= m_reg);
   wire drain_t = state_drain && (t_next_reg <= n_reg);
   wire q_ready = (go && need_q) || drain_q;
@@ -201,11 +213,19 @@ module rds_seq (
   wire take_q = q_ready && q_valid_i;
   wire take_t = t_ready && t_valid_i;
 
+  // A residue taken now is first needed on the next anti-diagonal
+  wire bad_take = go && ((need_q && q_bad_i) || (need_t && t_bad_i));
+
   // Accept a job once its start values are ready. The maximum unit learns of
   // the job in the same cycle, and may not while it holds a result.
   wire slot_free = (inflight_reg <= 2'd1) && !res_wait_i;
   assign job_ready_o = lead_i && job_seen_reg && slot_free && (state_idle || is_flush);
   wire accept = job_ready_o && job_valid_i;
+
+  // Find the target of an abort, the oldest job whose result is not yet taken
+  wire older_done = (inflight_reg == 2'd1) || ((inflight_reg == 2'd2) && res_done_i);
+  wire abort_run = lead_i && abort_i && state_run && !is_flush && older_done;
+  wire abort_start = lead_i && abort_i && accept && (inflight_reg == {1'b0, res_done_i});
 
   // Clamp an offset bound to 0..256
   function [BW-1:0] clamp_bound;
@@ -239,6 +259,7 @@ module rds_seq (
     tag[`RDS_TAG_LAST] = (l_reg == last_l_reg);
     tag[`RDS_TAG_D] = diag;
     tag[`RDS_TAG_LO] = lo_reg[`RDS_COORD_W-1:0];
+    tag[`RDS_TAG_TRAP] = trap_next_reg;
 
     red = {`RDS_RED_W{1'b0}};
     red[`RDS_RED_REAL] = is_real;
@@ -279,6 +300,36 @@ module rds_seq (
     cmd_data[`RDS_CMD_RED] = last_red_reg;
   end
 
+  // Form the marker. Before anti-diagonal 0 has been issued, it stands in as
+  // anti-diagonal 0 of the job, so the job still starts in the maximum unit.
+  wire mark_first = (l_reg <= 18'sd2);
+  reg [`RDS_TAG_W-1:0] mark_tag;
+  reg [`RDS_RED_W-1:0] mark_red;
+  reg [`RDS_CMD_W-1:1] mark_data;
+  always @(*) begin
+    mark_tag = last_red_reg[`RDS_RED_TAG];
+    mark_red = last_red_reg;
+    if (mark_first) begin
+      mark_tag = {`RDS_TAG_W{1'b0}};
+      mark_tag[`RDS_TAG_JID] = jid_reg;
+      mark_red = {`RDS_RED_W{1'b0}};
+      mark_red[`RDS_RED_REAL] = 1'b1;
+    end
+    mark_tag[`RDS_TAG_TRAP] = 1'b1;
+    mark_red[`RDS_RED_TAG] = mark_tag;
+
+    // Leave every cell idle
+    mark_data = cmd_data;
+    mark_data[`RDS_CMD_REAL] = 1'b0;
+    mark_data[`RDS_CMD_NLO] = {BW{1'b0}};
+    mark_data[`RDS_CMD_NHE] = {BW{1'b0}};
+    mark_data[`RDS_CMD_ROW0_OK] = 1'b0;
+    mark_data[`RDS_CMD_COL0_OK] = 1'b0;
+    mark_data[`RDS_CMD_LOAD] = 1'b0;
+    mark_data[`RDS_CMD_INJ] = 1'b0;
+    mark_data[`RDS_CMD_RED] = mark_red;
+  end
+
   // Sequencer state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -302,9 +353,18 @@ module rds_seq (
       move_down_prev_reg <= 1'b0;
       flush_reg <= 1'b0;
       job_seen_reg <= 1'b0;
+      trap_next_reg <= 1'b0;
+      abort_run_reg <= 1'b0;
+      abort_start_reg <= 1'b0;
     end else begin
-      cmd_valid_reg <= go;
-      job_seen_reg  <= lead_i && job_valid_i && !accept;
+      cmd_valid_reg <= go || mark;
+      job_seen_reg <= lead_i && job_valid_i && !accept;
+      abort_run_reg <= abort_run;
+      abort_start_reg <= abort_start;
+
+      // Carry a bad residue to the anti-diagonal that needs it
+      if (accept) trap_next_reg <= 1'b0;
+      else if (go) trap_next_reg <= bad_take;
 
       // Mark the command after the last anti-diagonal
       if (accept) flush_reg <= 1'b0;
@@ -314,7 +374,7 @@ module rds_seq (
       inflight_reg <= inflight_reg + {1'b0, accept} - {1'b0, res_done_i};
 
       // Track the pipeline behind the last command
-      if (go) busy_reg <= PIPE_DRAIN;
+      if (go || mark) busy_reg <= PIPE_DRAIN;
       else if (busy_reg != 5'd0) busy_reg <= busy_reg - 5'd1;
 
       // Match termination pulses to jobs in order
@@ -327,7 +387,7 @@ module rds_seq (
       // Drop the run-ahead anti-diagonal of a stopped job, which no later
       // advance of this job will sample
       if (go) last_red_reg <= red;
-      else if (stop) last_red_reg[`RDS_RED_REAL] <= 1'b0;
+      else if (stop || mark) last_red_reg[`RDS_RED_REAL] <= 1'b0;
 
       if (accept) begin
         state_reg <= STATE_RUN;
@@ -351,7 +411,7 @@ module rds_seq (
         if (need_q) q_next_reg <= q_next_reg + 18'sd1;
         if (need_t) t_next_reg <= t_next_reg + 18'sd1;
         if (is_flush) state_reg <= STATE_IDLE;
-      end else if (stop) begin
+      end else if (stop || mark) begin
         if ((q_next_reg <= m_reg) || (t_next_reg <= n_reg)) state_reg <= STATE_DRAIN;
         else state_reg <= STATE_IDLE;
       end else if (state_drain) begin
@@ -400,6 +460,7 @@ module rds_seq (
       bnd_score_reg <= {`RDS_SCORE_W{1'b0}} - {{(`RDS_SCORE_W - GW) {1'b0}}, gap_next_reg};
     end
     if (go) cmd_data_reg <= cmd_data;
+    else if (mark) cmd_data_reg <= mark_data;
 
     // Follow the offered job, which holds still until it is taken
     init_last_l_reg <= job_m + job_n;

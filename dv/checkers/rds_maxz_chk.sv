@@ -6,6 +6,7 @@ module rds_maxz_chk (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   job_start_i,
+    input logic                   abort_i,
     input logic                   ads_valid_i,
     input logic [ `RDS_ADS_W-1:0] ads_i,
     input logic                   term_o,
@@ -21,7 +22,13 @@ module rds_maxz_chk (
     input logic                   fin_valid_reg,
     input logic                   fin_move,
     input logic [            2:0] write_ptr_reg,
-    input logic [            2:0] context_ptr_reg
+    input logic [            2:0] context_ptr_reg,
+    input logic                   s5_trap,
+    input logic [`RDS_DIAG_W-1:0] s5_d,
+    input logic                   abort_res,
+    input logic                   abort_fin,
+    input logic                   abort_end,
+    input logic                   abort_run
 );
 
   localparam int SLOT_COUNT = 4;
@@ -94,10 +101,19 @@ module rds_maxz_chk (
       commit_d_o >= $past(commit_d_o))
   else $error("rds_maxz: commit point moved back to %0d", commit_d_o);
 
+  // A trap on anti-diagonal 0 commits nothing
   a_commit_at_term :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && term_o |-> commit_ok_o && commit_d_o == term_d_o)
+    rst_n && term_o |-> commit_ok_o ? commit_d_o == term_d_o :
+      term_reason_o == `RDS_TERM_TRAP && term_d_o == '0)
   else $error("rds_maxz: commit point %0d differs from termination %0d", commit_d_o, term_d_o);
+
+  // A trap ends the job on the anti-diagonal before it
+  a_trap_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && terminate && s5_trap |=> term_o && term_reason_o == `RDS_TERM_TRAP &&
+      term_d_o == ($past(s5_d) == '0 ? '0 : $past(s5_d) - 1'b1))
+  else $error("rds_maxz: trap on %0d ended at %0d", $past(s5_d), term_d_o);
 
   a_commit_after_term :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,14 +128,30 @@ module rds_maxz_chk (
 
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_o))
+    rst_n && res_valid_o && !res_ready_i && !abort_i |=> res_valid_o && $stable(res_o))
   else $error("rds_maxz: result changed while waiting");
+
+  // An abort turns a waiting result into a trap and changes nothing else
+  a_abort_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && res_valid_o && !res_ready_i && abort_i |=>
+      res_valid_o && res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP &&
+      res_o[`RDS_RES_TAG] == $past(res_o[`RDS_RES_TAG]) &&
+      res_o[`RDS_RES_LAST_D] == $past(res_o[`RDS_RES_LAST_D]))
+  else $error("rds_maxz: aborted result not marked as a trap");
+
+  a_abort_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |-> $onehot0({abort_res, abort_fin, abort_end, abort_run}) &&
+      ({abort_res, abort_fin, abort_end, abort_run} != '0) == abort_i)
+  else $error("rds_maxz: abort has no single target");
 
   a_result_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && term_o && (!res_valid_o || res_ready_i) |=>
       res_valid_o && res_o[`RDS_RES_LAST_D] == $past(term_d_o) &&
-      res_o[`RDS_RES_TERM] == $past(term_reason_o))
+      (res_o[`RDS_RES_TERM] == $past(term_reason_o) ||
+       $past(abort_i) && res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP))
   else $error("rds_maxz: result not presented the cycle after termination");
 
   // Buffers never overflow
@@ -133,12 +165,27 @@ module rds_maxz_chk (
     rst_n && terminate |-> !fin_valid_reg || fin_move)
   else $error("rds_maxz: job ended while two results wait");
 
+  // Coverage of traps and abort targets
+  c_trap_first :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && terminate && s5_trap && activate);
+  c_trap_later :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && terminate && s5_trap && !activate);
+  c_abort_result :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_res);
+  c_abort_finished :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_fin);
+  c_abort_ending :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_end);
+  c_abort_running :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_run);
+
 endmodule
 
 bind rds_maxz rds_maxz_chk u_rds_maxz_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .job_start_i    (job_start_i),
+    .abort_i        (abort_i),
     .ads_valid_i    (ads_valid_i),
     .ads_i          (ads_i),
     .term_o         (term_o),
@@ -154,5 +201,11 @@ bind rds_maxz rds_maxz_chk u_rds_maxz_chk (
     .fin_valid_reg  (fin_valid_reg),
     .fin_move       (fin_move),
     .write_ptr_reg  (write_ptr_reg),
-    .context_ptr_reg(context_ptr_reg)
+    .context_ptr_reg(context_ptr_reg),
+    .s5_trap        (s5_trap),
+    .s5_d           (s5_d),
+    .abort_res      (abort_res),
+    .abort_fin      (abort_fin),
+    .abort_end      (abort_end),
+    .abort_run      (abort_run)
 );

@@ -14,9 +14,12 @@ module rds_seq_chk (
     input logic                        q_valid_i,
     input logic                        q_ready_o,
     input logic [ `RDS_PROF_ROW_W-1:0] q_prow_i,
+    input logic                        q_bad_i,
     input logic                        t_valid_i,
     input logic                        t_ready_o,
     input logic [      `RDS_SYM_W-1:0] t_sym_i,
+    input logic                        t_bad_i,
+    input logic                        abort_i,
     input logic [      `RDS_CMD_W-1:0] cmd_o,
     input logic                        job_start_o,
     input logic                        res_wait_i,
@@ -33,6 +36,9 @@ module rds_seq_chk (
     input logic                        rule_right,
     input logic                        rule_down,
     input logic                        steer_wait,
+    input logic                        mark,
+    input logic                        mark_first,
+    input logic                        trap_next_reg,
     input logic signed [         17:0] l_reg,
     input logic signed [         17:0] lo_reg,
     input logic signed [         17:0] bottom_reg,
@@ -56,10 +62,12 @@ module rds_seq_chk (
       rst_n && lead_i && job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
   p_q_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && lead_i && q_valid_i && !q_ready_o |=> q_valid_i && $stable(q_prow_i));
+      rst_n && lead_i && q_valid_i && !q_ready_o |=>
+      q_valid_i && $stable(q_prow_i) && $stable(q_bad_i));
   p_t_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && lead_i && t_valid_i && !t_ready_o |=> t_valid_i && $stable(t_sym_i));
+      rst_n && lead_i && t_valid_i && !t_ready_o |=>
+      t_valid_i && $stable(t_sym_i) && $stable(t_bad_i));
 
   // Jobs fit the group
   p_band_matches_group :
@@ -109,6 +117,28 @@ module rds_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && is_flush |-> !need_q && !need_t);
 
+  // Trap flag of the summary that a command carries
+  wire [`RDS_RED_W-1:0] cmd_red = cmd_o[`RDS_CMD_RED];
+  wire [`RDS_TAG_W-1:0] cmd_tag = cmd_red[`RDS_RED_TAG];
+  wire cmd_trap = cmd_red[`RDS_RED_REAL] && cmd_tag[`RDS_TAG_TRAP];
+
+  // A bad residue flags the next anti-diagonal
+  p_bad_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && go && !accept && ((need_q && q_bad_i) || (need_t && t_bad_i)) |=> trap_next_reg);
+
+  // The marker of an aborted job takes no residue and ends the run
+  p_mark_takes_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && mark |-> !go && !q_ready_o && !t_ready_o);
+  p_mark_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && mark |=> state_reg != STATE_RUN && cmd_o[`RDS_CMD_VALID] &&
+      !cmd_o[`RDS_CMD_REAL] && cmd_trap);
+  p_mark_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && mark |-> $past(abort_i));
+
   // Coverage of the phases
   c_fill_two_residues :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && go && need_q && need_t);
@@ -116,6 +146,13 @@ module rds_seq_chk (
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && go && filled && need_move);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && accept && is_flush);
+  c_bad_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && go && ((need_q && q_bad_i) || (need_t && t_bad_i)));
+  c_mark_first :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && mark && mark_first);
+  c_mark_later :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && mark && !mark_first);
 
 endmodule
 
@@ -130,9 +167,12 @@ bind rds_seq rds_seq_chk u_rds_seq_chk (
     .q_valid_i   (q_valid_i),
     .q_ready_o   (q_ready_o),
     .q_prow_i    (q_prow_i),
+    .q_bad_i     (q_bad_i),
     .t_valid_i   (t_valid_i),
     .t_ready_o   (t_ready_o),
     .t_sym_i     (t_sym_i),
+    .t_bad_i     (t_bad_i),
+    .abort_i     (abort_i),
     .cmd_o       (cmd_o),
     .job_start_o (job_start_o),
     .res_wait_i  (res_wait_i),
@@ -149,6 +189,9 @@ bind rds_seq rds_seq_chk u_rds_seq_chk (
     .rule_right  (rule_right),
     .rule_down   (rule_down),
     .steer_wait  (steer_wait),
+    .mark        (mark),
+    .mark_first  (mark_first),
+    .trap_next_reg(trap_next_reg),
     .l_reg       (l_reg),
     .lo_reg      (lo_reg),
     .bottom_reg  (bottom_reg),

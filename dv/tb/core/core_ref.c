@@ -188,6 +188,37 @@ int core_ref_field(int id, int field)
     }
 }
 
+/* First anti-diagonal that needs query row index (row 1) or target column
+ * index (row 0), or -1 when the band never holds it in the matrix */
+int core_ref_need(int id, int row, int index)
+{
+    rds_job *job = job_of(id);
+
+    if (!job)
+        return -1;
+    return row ? rds_job_row_need(job, index) : rds_job_col_need(job, index);
+}
+
+/* Mark a residue bad. The job traps where the model first needs a bad
+ * residue, unless it terminates before. Returns the need, or -1. */
+int core_ref_bad(int id, int row, int index)
+{
+    rds_job *job = job_of(id);
+    int need = core_ref_need(id, row, index);
+    int trap_at;
+
+    if (!job || need < 0)
+        return need;
+    trap_at = rds_job_params_of(job)->trap_at;
+    if (trap_at < 0 || need < trap_at) {
+        if (rds_job_set_trap(job, need, RDS_CAUSE_WINDOW) != 0) {
+            snprintf(error_text, sizeof(error_text), "%s", rds_job_error());
+            return -2;
+        }
+    }
+    return need;
+}
+
 int core_ref_lo(int id, int d)
 {
     rds_job *job = job_of(id);

@@ -57,6 +57,8 @@ package core_tb_pkg;
   import "DPI-C" function void core_ref_free(input int id);
   import "DPI-C" function int core_ref_field(input int id, input int field);
   import "DPI-C" function int core_ref_lo(input int id, input int d);
+  import "DPI-C" function int core_ref_need(input int id, input int row, input int index);
+  import "DPI-C" function int core_ref_bad(input int id, input int row, input int index);
   import "DPI-C" function int core_ref_beat(
     input int id,
     input int d,
@@ -159,6 +161,14 @@ package core_tb_pkg;
     int target[];
     int sub[ALPHA*ALPHA];
 
+    // Residues sent with the bad flag, and an abort of the job
+    bit q_bad[];
+    bit t_bad[];
+    bit aborted;
+    int abort_after = -1;
+    bit abort_waiting;
+    longint accept_cycle;
+
     // Holds, in percent of cycles, and the longest gap
     int q_hold;
     int t_hold;
@@ -170,11 +180,19 @@ package core_tb_pkg;
     int expect_field[FIELD_COUNT];
     int features;
     int last_d;
+    int plain_term;
+    int plain_last_d;
     int arrays_done;
     bit result_done;
 
     function new();
       foreach (sub[k]) sub[k] = 0;
+    endfunction
+
+    function bit has_bad();
+      foreach (q_bad[k]) if (q_bad[k]) return 1'b1;
+      foreach (t_bad[k]) if (t_bad[k]) return 1'b1;
+      return 1'b0;
     endfunction
 
     function void set_simple(int match, int mismatch);

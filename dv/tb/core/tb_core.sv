@@ -33,12 +33,20 @@ module tb_core;
   logic [ARRAYS-1:0] t_valid = '0;
   logic [ARRAYS-1:0] t_ready;
   logic [ARRAYS*SYM_W-1:0] t_sym = '0;
+  logic [ARRAYS-1:0] q_bad = '0;
+  logic [ARRAYS-1:0] t_bad = '0;
+  logic [ARRAYS-1:0] abort_drive = '0;
+  logic [ARRAYS-1:0] abort_arm = '0;
+  logic [ARRAYS-1:0] abort;
   logic [ARRAYS-1:0] res_valid;
   logic [ARRAYS-1:0] res_ready = '0;
   logic [ARRAYS*RES_W-1:0] res_bus;
   logic [ARRAYS-1:0] dir_valid;
   logic [ARRAYS*DIAG_W-1:0] dir_d;
   logic [ARRAYS*BEAT_W-1:0] dir_bytes;
+
+  // An armed abort fires in the cycle its job is accepted
+  assign abort = abort_drive | (abort_arm & job_valid & job_ready);
 
   rds_core dut (
     .clk(clk),
@@ -52,9 +60,12 @@ module tb_core;
     .q_ready_o(q_ready),
     .q_sym_i(q_sym),
     .q_prow_i(q_prow),
+    .q_bad_i(q_bad),
     .t_valid_i(t_valid),
     .t_ready_o(t_ready),
     .t_sym_i(t_sym),
+    .t_bad_i(t_bad),
+    .abort_i(abort),
     .res_valid_o(res_valid),
     .res_ready_i(res_ready),
     .res_o(res_bus),
@@ -74,6 +85,9 @@ module tb_core;
   int max_len = 300;
   int holds = 1;
   int trace_beats = 0;
+  bit beats_on = 1'b1;
+  int abort_per_mille = 0;
+  int arm_request[ARRAYS];
   rng_t rng;
   rng_t timing;
 
@@ -114,6 +128,10 @@ module tb_core;
   logic [ARRAYS-1:0] t_valid_plan = '0;
   logic [ARRAYS*SYM_W-1:0] t_sym_plan = '0;
   logic [ARRAYS-1:0] res_ready_plan = '0;
+  logic [ARRAYS-1:0] q_bad_plan = '0;
+  logic [ARRAYS-1:0] t_bad_plan = '0;
+  logic [ARRAYS-1:0] abort_drive_plan = '0;
+  logic [ARRAYS-1:0] abort_arm_plan = '0;
 
   // Bookkeeping
   longint cycle = 0;
@@ -124,6 +142,7 @@ module tb_core;
   int jobs_added = 0;
   int jobs_checked = 0;
   int beats_checked = 0;
+  int aborts_sent = 0;
   longint bytes_checked = 0;
   bit engine_on = 1'b0;
   int query_buffer[MAX_LEN];
@@ -241,20 +260,39 @@ module tb_core;
     return {timing.next(), timing.next(), timing.next(), timing.next()};
   endfunction
 
+  // Run the model on a job of the job's own width; returns the model handle
+  function automatic int model_run(job_item job);
+    int id;
+    for (int k = 0; k < job.m; k++) query_buffer[k] = job.query[k];
+    for (int k = 0; k < job.n; k++) target_buffer[k] = job.target[k];
+    id = core_ref_run(job.mode, job.alphabet, job.width, job.q1, job.e1, job.q2, job.e2,
+                      job.zdrop_en, job.zdrop, job.bonus, job.traceback, job.m, job.n,
+                      query_buffer, target_buffer, job.sub);
+    if (id < 0) finish_fail($sformatf("model refused job %s: %s", job.describe(), core_ref_error()));
+    return id;
+  endfunction
+
   // Run the model on a job and keep its expectations
   function automatic void add_job(job_item job, int leader);
     job.leader = leader;
     job.width = width_of[leader];
     job.index = jobs_added++;
     job.tag = (job.index * 40503 + 17) & 16'hffff;
-    for (int k = 0; k < job.m; k++) query_buffer[k] = job.query[k];
-    for (int k = 0; k < job.n; k++) target_buffer[k] = job.target[k];
-    job.ref_id = core_ref_run(job.mode, job.alphabet, job.width, job.q1, job.e1, job.q2, job.e2,
-                              job.zdrop_en, job.zdrop, job.bonus, job.traceback, job.m, job.n,
-                              query_buffer, target_buffer, job.sub);
-    if (job.ref_id < 0) finish_fail($sformatf("model refused job %0d: %s", job.index, core_ref_error()));
+    job.ref_id = model_run(job);
+    job.plain_term = core_ref_field(job.ref_id, FIELD_TERM);
+    job.plain_last_d = core_ref_field(job.ref_id, FIELD_LAST_D);
+
+    // Trap where the model first needs a bad residue
+    foreach (job.q_bad[k])
+      if (job.q_bad[k] && core_ref_bad(job.ref_id, 1, k + 1) < -1)
+        finish_fail($sformatf("model trap of job %0d: %s", job.index, core_ref_error()));
+    foreach (job.t_bad[k])
+      if (job.t_bad[k] && core_ref_bad(job.ref_id, 0, k + 1) < -1)
+        finish_fail($sformatf("model trap of job %0d: %s", job.index, core_ref_error()));
     for (int f = 0; f < FIELD_COUNT; f++) job.expect_field[f] = core_ref_field(job.ref_id, f);
-    job.last_d = job.expect_field[FIELD_LAST_D];
+
+    // A job trapped on anti-diagonal 0 still sends the beat of 0
+    job.last_d = job.expect_field[FIELD_LAST_D_OK] ? job.expect_field[FIELD_LAST_D] : 0;
     job.features = core_ref_features(job.ref_id);
     job.arrays_done = 0;
     job.result_done = 1'b0;
@@ -262,7 +300,7 @@ module tb_core;
   endfunction
 
   function automatic void release_job(job_item job);
-    if (job.ref_id >= 0 && job.result_done && job.arrays_done == job.width / PES) begin
+    if (job.ref_id >= 0 && job.result_done && (!beats_on || job.arrays_done == job.width / PES)) begin
       core_ref_free(job.ref_id);
       job.ref_id = -1;
       job.query.delete();
@@ -291,6 +329,7 @@ module tb_core;
       job_gap[a] = 0;
       job_shown[a] = 1'b0;
       res_taking[a] = 1'b0;
+      arm_request[a] = 0;
       beat_job[a] = 0;
       beat_next[a] = 0;
       last_progress[a] = cycle;
@@ -329,6 +368,20 @@ module tb_core;
     seen[FIELD_CELLS] = bundle[`RDS_RES_CELLS];
     seen_tag = bundle[`RDS_RES_TAG];
 
+    // A squashed job reports a trap and its tag, and nothing else is defined
+    if (job.aborted) begin
+      if (seen[FIELD_TERM] != `RDS_TERM_TRAP)
+        report(job, "term of aborted job", number(`RDS_TERM_TRAP), number(seen[FIELD_TERM]));
+      if (seen_tag != job.tag) report(job, "tag", number(job.tag), number(seen_tag));
+      job.result_done = 1'b1;
+      jobs_checked++;
+      cover_count["aborted job"]++;
+      $display("tb_core: [%0d] job %0d aborted on leader %0d: %s term %0d", cycle, job.index,
+               leader, job.describe(), seen[FIELD_TERM]);
+      release_job(job);
+      return;
+    end
+
     // Compare field by field; a maximum's value and cell count only when it is valid
     for (int f = FIELD_SCORE; f <= FIELD_CELLS; f++) begin
       if ((f == FIELD_MQE || f == FIELD_MQE_J) && !job.expect_field[FIELD_MQE_OK]) continue;
@@ -363,6 +416,17 @@ module tb_core;
     if ((job.features & FEATURE_DIAG_TIE) != 0) cover_count["tie on anti-diagonal"]++;
     if ((job.features & FEATURE_GMAX_TIE) != 0) cover_count["tie with global maximum"]++;
     if ((job.features & FEATURE_STEERED) != 0) cover_count["steered move"]++;
+    if (job.expect_field[FIELD_TERM] == `RDS_TERM_TRAP) begin
+      cover_count["trap"]++;
+      if (!job.expect_field[FIELD_LAST_D_OK]) cover_count["trap on anti-diagonal 0"]++;
+      if (job.plain_term == `RDS_TERM_ZDROP && job.expect_field[FIELD_TERM_D] == job.plain_last_d)
+        cover_count["trap on the Z-drop anti-diagonal"]++;
+      if (job.plain_term == `RDS_TERM_END && job.expect_field[FIELD_TERM_D] == job.plain_last_d)
+        cover_count["trap on the last anti-diagonal"]++;
+    end else if (job.has_bad()) begin
+      cover_count["bad residue never needed"]++;
+      if (job.plain_term == `RDS_TERM_ZDROP) cover_count["bad residue after a Z-drop"]++;
+    end
   endfunction
 
   // Direction beat of one array
@@ -451,7 +515,7 @@ module tb_core;
       return $sformatf("job %0d (tag %0d) is not accepted", pending[leader][0].index,
                        pending[leader][0].tag);
     for (int b = 0; b < ARRAYS; b++) begin
-      if (leader_of[b] != leader || accepted[leader].size() == 0) continue;
+      if (!beats_on || leader_of[b] != leader || accepted[leader].size() == 0) continue;
       if (beat_job[b] < accepted[leader].size() - 1 || beat_next[b] <= accepted[leader][beat_job[b]].last_d)
         return $sformatf("job %0d has direction beats of array %0d up to d=%0d only",
                          accepted[leader][beat_job[b]].index, b, beat_next[b] - 1);
@@ -469,6 +533,10 @@ module tb_core;
     logic [ARRAYS-1:0] t_valid_next;
     logic [ARRAYS*SYM_W-1:0] t_sym_next;
     logic [ARRAYS-1:0] res_ready_next;
+    logic [ARRAYS-1:0] q_bad_next;
+    logic [ARRAYS-1:0] t_bad_next;
+    logic [ARRAYS-1:0] abort_drive_next;
+    logic [ARRAYS-1:0] abort_arm_next;
     bit in_reset = !rst_n;
 
     if (in_reset) begin
@@ -510,6 +578,15 @@ module tb_core;
         end
         if (job_shown[a] && job_ready[a]) begin
           job_item job = pending[a].pop_front();
+          if (abort_arm[a]) begin
+            job.aborted = 1'b1;
+            aborts_sent++;
+            cover_count["abort on acceptance"]++;
+            if (arm_request[a] > 0) arm_request[a]--;
+            $display("tb_core: [%0d] abort job %0d on leader %0d as it is accepted", cycle,
+                     job.index, a);
+          end
+          job.accept_cycle = cycle;
           accepted[a].push_back(job);
           job_shown[a] = 1'b0;
           job_gap[a] = pending[a].size() > 0 ? timing.range(0, pending[a][0].job_gap) : 0;
@@ -546,7 +623,7 @@ module tb_core;
       // Direction beats
       for (int b = 0; b < ARRAYS; b++) begin
         if (dir_valid[b]) begin
-          check_beat(b);
+          if (beats_on) check_beat(b);
           last_progress[leader_of[b]] = cycle;
         end
       end
@@ -572,6 +649,10 @@ module tb_core;
     t_valid_next = '0;
     t_sym_next = '0;
     res_ready_next = '0;
+    q_bad_next = '0;
+    t_bad_next = '0;
+    abort_drive_next = '0;
+    abort_arm_next = '0;
     for (int a = 0; a < ARRAYS; a++) begin
       if (!is_leader[a]) begin
         // Give ignored inputs noise, but not around a partition change
@@ -584,6 +665,9 @@ module tb_core;
         t_valid_next[a] = fill[2];
         t_sym_next[a*SYM_W+:SYM_W] = fill[20:16];
         res_ready_next[a] = fill[3];
+        q_bad_next[a] = fill[4];
+        t_bad_next[a] = fill[5];
+        abort_drive_next[a] = fill[6];
         continue;
       end
 
@@ -609,6 +693,7 @@ module tb_core;
         q_valid_next[a] = 1'b1;
         q_sym_next[a*SYM_W+:SYM_W] = SYM_W'(symbol);
         q_prow_next[a*ROW_W+:ROW_W] = profile_row(job, symbol);
+        q_bad_next[a] = q_pos[a] < job.q_bad.size() && job.q_bad[q_pos[a]];
       end
       if (!t_shown[a] && t_job[a] < accepted[a].size()) begin
         if (t_gap[a] > 0) t_gap[a]--;
@@ -618,12 +703,45 @@ module tb_core;
         job_item job = accepted[a][t_job[a]];
         t_valid_next[a] = 1'b1;
         t_sym_next[a*SYM_W+:SYM_W] = SYM_W'(job.target[t_pos[a]]);
+        t_bad_next[a] = t_pos[a] < job.t_bad.size() && job.t_bad[t_pos[a]];
       end
 
       // Result backpressure
       if (res_index[a] < accepted[a].size())
         res_taking[a] = !timing.chance(accepted[a][res_index[a]].res_hold);
       else res_taking[a] = timing.chance(50);
+
+      // Abort the oldest job without a taken result, and take no result in
+      // that cycle so the target is known. A job can ask to be aborted a set
+      // number of cycles after its acceptance, or once its result waits. Arm
+      // an abort on acceptance only when no older job is waiting.
+      if (res_index[a] < accepted[a].size() && (accepted[a][res_index[a]].abort_waiting ||
+          accepted[a][res_index[a]].abort_after >= 0) && !accepted[a][res_index[a]].aborted) begin
+        job_item target = accepted[a][res_index[a]];
+        bit due = target.abort_waiting ? res_valid[a] == 1'b1 :
+            cycle - target.accept_cycle >= target.abort_after;
+        res_taking[a] = 1'b0;
+        if (due) begin
+          abort_drive_next[a] = 1'b1;
+          target.aborted = 1'b1;
+          aborts_sent++;
+          cover_count[res_valid[a] ? "abort of a waiting result" : "abort of a running job"]++;
+          $display("tb_core: [%0d] abort job %0d on leader %0d, %0d cycles after acceptance", cycle,
+                   target.index, a, cycle - target.accept_cycle);
+        end
+      end else if (abort_per_mille > 0 && res_index[a] < accepted[a].size() &&
+          timing.below(1000) < abort_per_mille) begin
+        job_item target = accepted[a][res_index[a]];
+        abort_drive_next[a] = 1'b1;
+        res_taking[a] = 1'b0;
+        if (target.aborted) cover_count["repeated abort"]++;
+        else aborts_sent++;
+        target.aborted = 1'b1;
+        cover_count[res_valid[a] ? "abort of a waiting result" : "abort of a running job"]++;
+        $display("tb_core: [%0d] abort job %0d on leader %0d", cycle, target.index, a);
+      end
+      abort_arm_next[a] = arm_request[a] > 0 && res_index[a] == accepted[a].size() &&
+          pending[a].size() > 0;
       res_ready_next[a] = res_taking[a];
     end
 
@@ -635,6 +753,10 @@ module tb_core;
     t_valid_plan = t_valid_next;
     t_sym_plan = t_sym_next;
     res_ready_plan = res_ready_next;
+    q_bad_plan = q_bad_next;
+    t_bad_plan = t_bad_next;
+    abort_drive_plan = abort_drive_next;
+    abort_arm_plan = abort_arm_next;
   endtask
 
   // Sample at the falling edge and drive just after the rising edge, so no
@@ -655,6 +777,10 @@ module tb_core;
     t_valid = t_valid_plan;
     t_sym = t_sym_plan;
     res_ready = res_ready_plan;
+    q_bad = q_bad_plan;
+    t_bad = t_bad_plan;
+    abort_drive = abort_drive_plan;
+    abort_arm = abort_arm_plan;
   end
 
   // Control steps, taken after the inputs change
@@ -1011,6 +1137,227 @@ module tb_core;
       report(null, "cover", "tie with global maximum", "none");
   endtask
 
+  // Mark bad residues: a few rows or columns, often near either end
+  function automatic void add_bad(job_item job, int count);
+    job.q_bad = new[job.m];
+    job.t_bad = new[job.n];
+    for (int k = 0; k < count; k++) begin
+      bit row = rng.chance(50);
+      int length = row ? job.m : job.n;
+      int draw = rng.below(10);
+      int index;
+      if (draw < 2) index = rng.range(1, length < 3 ? length : 3);
+      else if (draw < 4) index = rng.range(length > 3 ? length - 2 : 1, length);
+      else index = rng.range(1, length);
+      if (row) job.q_bad[index-1] = 1'b1;
+      else job.t_bad[index-1] = 1'b1;
+    end
+  endfunction
+
+  function automatic job_item trap_job(int width);
+    job_item job = random_job(width);
+    job.name = "trap_random";
+    if (rng.chance(60)) add_bad(job, rng.range(1, 3));
+    return job;
+  endfunction
+
+  // Short DNA job with one bad residue, row (1) or column (0) at index
+  function automatic job_item one_bad_job(string name, int width, int mode, int m, int n, bit row,
+                                          int index);
+    job_item job = random_job(width);
+    job.name = name;
+    job.mode = mode;
+    job.zdrop_en = 0;
+    job.m = m;
+    job.n = n;
+    job.query = new[m];
+    job.target = new[n];
+    foreach (job.query[k]) job.query[k] = rng.below(4);
+    foreach (job.target[k]) job.target[k] = k < m && rng.chance(80) ? job.query[k] : rng.below(4);
+    job.alphabet = `RDS_ALPHA_DNA2;
+    job.q_bad = new[m];
+    job.t_bad = new[n];
+    if (row) job.q_bad[index-1] = 1'b1;
+    else job.t_bad[index-1] = 1'b1;
+    return job;
+  endfunction
+
+  // Find the residue the model needs on anti-diagonal d (or never, for -1).
+  // Returns 1 and the residue, or 0 when no residue fits.
+  function automatic bit find_need(int id, job_item job, int d, output bit row, output int index);
+    for (int i = 1; i <= job.m; i++)
+      if (core_ref_need(id, 1, i) == d) begin
+        row = 1'b1;
+        index = i;
+        return 1'b1;
+      end
+    for (int j = 1; j <= job.n; j++)
+      if (core_ref_need(id, 0, j) == d) begin
+        row = 1'b0;
+        index = j;
+        return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+
+  // Draw Z-drop jobs until one ends early; gives its Z-drop anti-diagonal
+  function automatic job_item zdrop_job(int width, string name, output int id, output int z);
+    for (int attempt = 0; attempt < 400; attempt++) begin
+      job_item job = random_job(width);
+      job.name = name;
+      job.mode = rng.chance(50) ? `RDS_MODE_LOCAL : `RDS_MODE_EXTEND;
+      job.zdrop_en = 1;
+      job.zdrop = rng.range(0, 40);
+      id = model_run(job);
+      z = core_ref_field(id, FIELD_LAST_D);
+      if (core_ref_field(id, FIELD_TERM) == `RDS_TERM_ZDROP && z >= 2) return job;
+      core_ref_free(id);
+    end
+    finish_fail("no Z-drop job found");
+    return null;
+  endfunction
+
+  // Residue traps at the edges of the rules, on one leader of each width
+  function automatic void add_directed_traps(int leader);
+    int width = width_of[leader];
+    int id;
+    int z;
+    bit row;
+    int index;
+    job_item job;
+
+    // Needed on anti-diagonal 0, in every mode
+    for (int mode = 0; mode < 3; mode++) begin
+      add_job(one_bad_job("trap_row_1", width, mode, rng.range(1, 40), rng.range(1, 40), 1'b1, 1),
+              leader);
+      add_job(one_bad_job("trap_column_1", width, mode, rng.range(1, 40), rng.range(1, 40), 1'b0,
+                          1), leader);
+    end
+
+    // Needed on the last anti-diagonal, which a single column or row allows
+    job = one_bad_job("trap_last_row", width, rng.below(3), rng.range(2, 120), 1, 1'b1, 1);
+    job.q_bad[0] = 1'b0;
+    job.q_bad[job.m-1] = 1'b1;
+    add_job(job, leader);
+    job = one_bad_job("trap_last_column", width, rng.below(3), 1, rng.range(2, 120), 1'b0, 1);
+    job.t_bad[0] = 1'b0;
+    job.t_bad[job.n-1] = 1'b1;
+    add_job(job, leader);
+
+    // Needed in the middle of a long job
+    add_job(one_bad_job("trap_middle_row", width, rng.below(3), 250, 260, 1'b1, 120), leader);
+    add_job(one_bad_job("trap_middle_column", width, rng.below(3), 260, 250, 1'b0, 140), leader);
+
+    // Needed on the anti-diagonal where Z-drop would fire
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      job = zdrop_job(width, "trap_on_zdrop", id, z);
+      if (find_need(id, job, z, row, index)) begin
+        job.q_bad = new[job.m];
+        job.t_bad = new[job.n];
+        if (row) job.q_bad[index-1] = 1'b1;
+        else job.t_bad[index-1] = 1'b1;
+        core_ref_free(id);
+        add_job(job, leader);
+        break;
+      end
+      core_ref_free(id);
+    end
+
+    // Never needed, because Z-drop ends the job first
+    job = zdrop_job(width, "bad_after_zdrop", id, z);
+    job.q_bad = new[job.m];
+    job.t_bad = new[job.n];
+    if (find_need(id, job, z + 1, row, index)) begin
+      if (row) job.q_bad[index-1] = 1'b1;
+      else job.t_bad[index-1] = 1'b1;
+    end
+    if (core_ref_need(id, 1, job.m) > z) job.q_bad[job.m-1] = 1'b1;
+    if (core_ref_need(id, 0, job.n) > z) job.t_bad[job.n-1] = 1'b1;
+    core_ref_free(id);
+    add_job(job, leader);
+
+    // Two bad residues; the one needed first wins
+    job = random_job(width);
+    job.name = "trap_two";
+    add_bad(job, 2);
+    add_job(job, leader);
+  endfunction
+
+  // Residue traps, then aborts, on every leader of one partition
+  task automatic trap_partition(int value, int count, bit directed, string label);
+    set_partition(value);
+    for (int a = 0; a < ARRAYS; a++)
+      if (is_leader[a]) begin
+        if (directed) add_directed_traps(a);
+        for (int k = 0; k < count; k++) add_job(trap_job(width_of[a]), a);
+      end
+    run_phase({label, " traps"});
+
+    // Aborts at random times, with results held back, one on acceptance
+    beats_on = 1'b0;
+    abort_per_mille = directed ? 6 : 3;
+    for (int a = 0; a < ARRAYS; a++)
+      if (is_leader[a]) begin
+        for (int k = 0; k < count; k++) begin
+          job_item job = trap_job(width_of[a]);
+          job.name = "abort_random";
+          if (rng.chance(30)) job.res_hold = 90;
+          if (rng.chance(30)) job.q_hold = 60;
+          add_job(job, a);
+        end
+        arm_request[a] = directed ? 2 : 1;
+
+        // Aborts at set times after acceptance, and of a waiting result
+        if (directed) begin
+          int delays[8] = '{0, 1, 2, 3, 6, 20, 80, 300};
+          foreach (delays[k]) begin
+            job_item job = random_job(width_of[a]);
+            job.name = $sformatf("abort_after_%0d", delays[k]);
+            job.abort_after = delays[k];
+            add_job(job, a);
+          end
+          for (int k = 0; k < 2; k++) begin
+            job_item job = trap_job(width_of[a]);
+            job.name = "abort_waiting";
+            job.abort_waiting = 1'b1;
+            add_job(job, a);
+          end
+
+          // Sweep the abort over every cycle of a short job without holds, so it
+          // lands on each step from acceptance to the result
+          if (a == 0)
+            for (int delay = 0; delay < 48; delay++) begin
+              job_item job = one_bad_job($sformatf("abort_sweep_%0d", delay), width_of[a],
+                                         delay % 3, 6, 5, 1'b1, 1);
+              job.q_bad[0] = 1'b0;
+              hold_profile(job, 0);
+              job.abort_after = delay;
+              add_job(job, a);
+            end
+        end
+      end
+    run_phase({label, " aborts"});
+    abort_per_mille = 0;
+    beats_on = 1'b1;
+  endtask
+
+  task automatic test_trap(bit directed);
+    int partitions[4] = '{`RDS_PART_4X64, `RDS_PART_2X128, `RDS_PART_1X256, `RDS_PART_64_64_128};
+    string labels[4] = '{"4x64", "2x128", "1x256", "64+64+128"};
+    int count = jobs_per_leader > 0 ? jobs_per_leader : (directed ? 2 : 8);
+    foreach (partitions[k]) trap_partition(partitions[k], count, directed, labels[k]);
+    $display("tb_core: %0d aborts sent", aborts_sent);
+
+    // Each rule of the trap must be reached
+    if (directed) begin
+      string points[10] = '{"trap", "trap on anti-diagonal 0", "trap on the Z-drop anti-diagonal",
+                            "trap on the last anti-diagonal", "bad residue never needed",
+                            "bad residue after a Z-drop", "aborted job", "abort of a running job",
+                            "abort of a waiting result", "abort on acceptance"};
+      foreach (points[k]) if (!cover_count.exists(points[k])) report(null, "cover", points[k], "none");
+    end
+  endtask
+
   // Reset in the middle of jobs, then a job in the first cycle after reset
   task automatic test_reset_mid();
     int partitions[4] = '{`RDS_PART_4X64, `RDS_PART_2X128, `RDS_PART_1X256, `RDS_PART_128_64_64};
@@ -1074,6 +1421,14 @@ module tb_core;
         add_random_jobs(1);
         release_reset();
         test_reset_mid();
+      end
+      "core_trap_random": begin
+        release_reset();
+        test_trap(1'b0);
+      end
+      "core_trap_directed": begin
+        release_reset();
+        test_trap(1'b1);
       end
       default: finish_fail({"unknown test ", test_name});
     endcase
