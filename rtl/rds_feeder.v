@@ -8,6 +8,11 @@ module rds_feeder #(
     input wire                   clk,
     input wire                   rst_n,
     input wire [`RDS_PART_W-1:0] part_i,
+    input wire [`RDS_PART_W-1:0] part_pick_i,
+
+    // Squashes of the queues
+    input wire [           `RDS_NUM_QUEUES-1:0] squash_i,
+    input wire [`RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
 
     // Pick and dispatch
     input  wire                    pick_valid_i,
@@ -60,9 +65,12 @@ module rds_feeder #(
     input  wire                       q_ready_i,
     output wire [     `RDS_SYM_W-1:0] q_sym_o,
     output wire [`RDS_PROF_ROW_W-1:0] q_prow_o,
+    output wire                       q_bad_o,
     output wire                       t_valid_o,
     input  wire                       t_ready_i,
     output wire [     `RDS_SYM_W-1:0] t_sym_o,
+    output wire                       t_bad_o,
+    output wire                       abort_o,
     input  wire                       res_valid_i,
     output wire                       res_ready_o,
     input  wire [     `RDS_RES_W-1:0] res_i,
@@ -73,13 +81,21 @@ module rds_feeder #(
     output wire [`RDS_RES_W-1:0] cmp_res_o,
     output wire [`RDS_CTX_W-1:0] cmp_ctx_o,
 
-    // First bad residue of the streaming job
-    output wire                    qmark_valid_o,
-    output wire [`RDS_CAUSE_W-1:0] qmark_cause_o,
-    output wire [`RDS_COORD_W-1:0] qmark_row_o,
-    output wire                    tmark_valid_o,
-    output wire [`RDS_CAUSE_W-1:0] tmark_cause_o,
-    output wire [`RDS_COORD_W-1:0] tmark_col_o
+    // Job starts and trap commits, to the queues
+    output wire                    start_valid_o,
+    output wire [`RDS_QUEUE_W-1:0] start_queue_o,
+    output wire [  `RDS_IDX_W-1:0] start_seq_o,
+    output wire                    commit_valid_o,
+    output wire [`RDS_QUEUE_W-1:0] commit_queue_o,
+    output wire [  `RDS_IDX_W-1:0] commit_seq_o,
+    output wire [  `RDS_IDX_W-1:0] commit_index_o,
+    output wire [`RDS_CAUSE_W-1:0] commit_cause_o,
+    output wire                    commit_last_ok_o,
+    output wire [ `RDS_DIAG_W-1:0] commit_last_d_o,
+    output wire [`RDS_SCORE_W-1:0] commit_score_o,
+
+    // A job validated for the partition in force still waits to start
+    output wire waiting_o
 );
 
   localparam SLOTS = 2;
@@ -95,6 +111,10 @@ module rds_feeder #(
   localparam CTX_COUNT_W = 3;
   localparam [CTX_COUNT_W-1:0] CTX_FULL = CTX_DEPTH;
   localparam AHEAD_W = 4;
+  localparam IDS = 8;
+  localparam ID_W = 3;
+  localparam QUEUES = `RDS_NUM_QUEUES;
+  localparam IDX_W = `RDS_IDX_W;
   localparam [`RDS_COORD_W-1:0] DNA_MAX = `RDS_DNA_MAX_LEN;
   localparam [`RDS_COORD_W-1:0] PROT_MAX = `RDS_PROT_MAX_LEN;
 
@@ -108,17 +128,39 @@ module rds_feeder #(
   integer k;
 
   // Group band width of this leader
-  reg [1:0] group_band;
-  always @(*) begin
-    group_band = `RDS_BAND_64;
-    if (ARRAY == 0 && part_i[`RDS_PART_JOINALL]) begin
-      group_band = `RDS_BAND_256;
-    end else if (ARRAY == 0 && part_i[`RDS_PART_JOIN01]) begin
-      group_band = `RDS_BAND_128;
-    end else if (ARRAY == 2 && part_i[`RDS_PART_JOIN23]) begin
-      group_band = `RDS_BAND_128;
+  function [1:0] band_of;
+    input [`RDS_PART_W-1:0] part;
+    begin
+      band_of = `RDS_BAND_64;
+      if (ARRAY == 0 && part[`RDS_PART_JOINALL]) begin
+        band_of = `RDS_BAND_256;
+      end else if (ARRAY == 0 && part[`RDS_PART_JOIN01]) begin
+        band_of = `RDS_BAND_128;
+      end else if (ARRAY == 2 && part[`RDS_PART_JOIN23]) begin
+        band_of = `RDS_BAND_128;
+      end
     end
-  end
+  endfunction
+
+  // Jobs start on the partition in force and are validated for the one that picks
+  wire [1:0] group_band = band_of(part_i);
+  wire [1:0] pick_band = band_of(part_pick_i);
+  wire lead = (ARRAY == 0) || (ARRAY == 2 && !part_i[`RDS_PART_JOINALL]) ||
+      (ARRAY == 1 && !part_i[`RDS_PART_JOIN01] && !part_i[`RDS_PART_JOINALL]) ||
+      (ARRAY == 3 && !part_i[`RDS_PART_JOIN23] && !part_i[`RDS_PART_JOINALL]);
+
+  // A job is squashed while its queue squashes from its sequence number on
+  function squashed;
+    input [`RDS_QUEUE_W-1:0] queue;
+    input [IDX_W-1:0] seq;
+    input [QUEUES-1:0] squash;
+    input [QUEUES*IDX_W-1:0] squash_seq;
+    reg [IDX_W-1:0] from_squash;
+    begin
+      from_squash = seq - squash_seq[queue*IDX_W+:IDX_W];
+      squashed = squash[queue] && !from_squash[IDX_W-1];
+    end
+  endfunction
 
   // Dispatch state
   reg [2:0] disp_state_reg;
@@ -185,16 +227,68 @@ module rds_feeder #(
   reg [SLOTS*`RDS_CTX_W-1:0] ctx_next;
   reg [SLOTS*`RDS_SET_W-1:0] set_reg;
   reg [SLOTS*`RDS_SET_W-1:0] set_next;
+  reg [SLOTS*ID_W-1:0] slot_id_reg;
+  reg [SLOTS*ID_W-1:0] slot_id_next;
+
+  // Squash verdicts of the slots, a cycle old
+  reg [SLOTS-1:0] judged_reg;
+  reg [SLOTS-1:0] slot_squash_reg;
+  reg [SLOTS-1:0] cut_reg;
+  reg [SLOTS-1:0] cut_next;
+
+  // Dispatched jobs by number: started, dropped, and the cause of their
+  // first bad residue that the core took
+  reg [ID_W-1:0] next_id_reg;
+  reg [ID_W-1:0] next_id_next;
+  reg [IDS-1:0] id_started_reg;
+  reg [IDS-1:0] id_started_next;
+  reg [IDS-1:0] id_cut_reg;
+  reg [IDS-1:0] id_cut_next;
+  reg [IDS*`RDS_CAUSE_W-1:0] id_cause_reg;
+  reg [IDS*`RDS_CAUSE_W-1:0] id_cause_next;
+
+  // Dropped job waiting for the completion port
+  reg drop_valid_reg;
+  reg drop_valid_next;
+  reg [`RDS_CTX_W-1:0] drop_ctx_reg;
+  reg [`RDS_CTX_W-1:0] drop_ctx_next;
+
+  // Reports to the queues
+  reg start_valid_reg;
+  reg [`RDS_CTX_W-1:0] start_ctx_reg;
+  reg [`RDS_CTX_W-1:0] start_ctx_next;
+  reg commit_valid_reg;
+  reg commit_valid_next;
+  reg [`RDS_CTX_W-1:0] commit_ctx_reg;
+  reg [`RDS_CTX_W-1:0] commit_ctx_next;
+  reg commit_last_ok_reg;
+  reg commit_last_ok_next;
+  reg [`RDS_DIAG_W-1:0] commit_last_d_reg;
+  reg [`RDS_DIAG_W-1:0] commit_last_d_next;
+  reg [`RDS_SCORE_W-1:0] commit_score_reg;
+  reg [`RDS_SCORE_W-1:0] commit_score_next;
 
   // Query residues waiting for their rows, and the two output queues
+  // Each residue carries its job number and whether it is bad, and why
+  localparam FLAG_W = ID_W + 2;
+  localparam FLAG_BAD = ID_W;
+  localparam FLAG_WINDOW = ID_W + 1;
   reg row_pending_reg;
   reg row_pending_next;
   reg [`RDS_SYM_W-1:0] row_sym_reg;
   reg [`RDS_SYM_W-1:0] row_sym_next;
+  reg [FLAG_W-1:0] row_flag_reg;
+  reg [FLAG_W-1:0] row_flag_next;
   reg t_pending_reg;
   reg t_pending_next;
   reg [`RDS_SYM_W-1:0] t_pend_sym_reg;
   reg [`RDS_SYM_W-1:0] t_pend_sym_next;
+  reg [FLAG_W-1:0] t_pend_flag_reg;
+  reg [FLAG_W-1:0] t_pend_flag_next;
+  reg [FIFO_DEPTH*FLAG_W-1:0] qf_flag_reg;
+  reg [FIFO_DEPTH*FLAG_W-1:0] qf_flag_next;
+  reg [FIFO_DEPTH*FLAG_W-1:0] tf_flag_reg;
+  reg [FIFO_DEPTH*FLAG_W-1:0] tf_flag_next;
   reg [FIFO_DEPTH*`RDS_SYM_W-1:0] qf_sym_reg;
   reg [FIFO_DEPTH*`RDS_SYM_W-1:0] qf_sym_next;
   reg [FIFO_DEPTH*`RDS_PROF_ROW_W-1:0] qf_row_reg;
@@ -223,6 +317,14 @@ module rds_feeder #(
   reg [CTX_PTR_W-1:0] cf_tail_next;
   reg [CTX_COUNT_W-1:0] cf_count_reg;
   reg [CTX_COUNT_W-1:0] cf_count_next;
+  reg [CTX_DEPTH*ID_W-1:0] cf_id_reg;
+  reg [CTX_DEPTH*ID_W-1:0] cf_id_next;
+  reg [CTX_DEPTH-1:0] cf_abort_reg;
+  reg [CTX_DEPTH-1:0] cf_abort_next;
+
+  // Squash verdict of the oldest started job, valid while it stays the oldest
+  reg head_judged_reg;
+  reg head_squash_reg;
 
   // Query streams ended minus results taken
   // Both follow dispatch order, so the count is -1 exactly while the job being
@@ -243,14 +345,35 @@ module rds_feeder #(
   // Stream ports
   wire q_sym_valid;
   wire [`RDS_SYM_W-1:0] q_sym;
+  wire q_sym_bad;
+  wire q_sym_window;
   wire q_sym_slot;
   wire q_done;
   wire q_done_slot;
+  wire [SLOTS-1:0] q_idle;
   wire t_sym_valid;
   wire [`RDS_SYM_W-1:0] t_sym;
+  wire t_sym_bad;
+  wire t_sym_window;
   wire t_sym_slot;
   wire t_done;
   wire t_done_slot;
+  wire [SLOTS-1:0] t_idle;
+
+  // Offer no job for a few cycles after the partition changes
+  // The core registers the partition and sizes a job from it in the cycle
+  // before it takes the job, so an early offer would run at the old width.
+  localparam [1:0] PART_SETTLE = 2'd3;
+  reg [`RDS_PART_W-1:0] part_seen_reg;
+  reg [1:0] part_settle_reg;
+  wire part_steady = (part_i == part_seen_reg) && (part_settle_reg == 2'd0);
+
+  // An offer to the core stands until taken, so a job squashed while offered
+  // starts and is aborted instead
+  reg offered_reg;
+  wire [SLOTS-1:0] offered = {offered_reg && start_reg, offered_reg && !start_reg};
+  wire [SLOTS-1:0] cut = busy_reg & ~started_reg & judged_reg & slot_squash_reg & ~cut_reg & ~offered;
+
   reg stream_load;
   reg [BEAT_ADDR_W-1:0] q_load_addr;
   reg [BEAT_ADDR_W-1:0] t_load_addr;
@@ -293,6 +416,24 @@ module rds_feeder #(
   reg band_other_next;
   wire acquire = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg;
 
+  // Queue, sequence number and band of the job in each slot
+  wire [`RDS_QUEUE_W-1:0] slot_queue[0:SLOTS-1];
+  wire [IDX_W-1:0] slot_seq[0:SLOTS-1];
+  wire [1:0] slot_band[0:SLOTS-1];
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      // Only these fields are judged here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`RDS_CTX_W-1:0] ctx = ctx_reg[g*`RDS_CTX_W+:`RDS_CTX_W];
+      wire [`RDS_JOB_W-1:0] job = job_reg[g*`RDS_JOB_W+:`RDS_JOB_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign slot_queue[g] = ctx[`RDS_CTX_QUEUE];
+      assign slot_seq[g]   = ctx[`RDS_CTX_SEQ];
+      assign slot_band[g]  = job[`RDS_JOB_BAND];
+    end
+  endgenerate
+
   // Work signals
   reg [SPAN_W-1:0] q_span;
   reg [SPAN_W-1:0] t_span;
@@ -301,11 +442,22 @@ module rds_feeder #(
   reg [`RDS_JOB_W-1:0] new_job;
   reg [`RDS_CTX_W-1:0] new_ctx;
   reg job_take;
+  reg skip;
   reg cmp_load;
   reg res_take;
   reg [`RDS_RES_W-1:0] trap_res;
+  reg [`RDS_CTX_W-1:0] head_ctx;
+  reg [ID_W-1:0] head_id;
+  reg head_trap;
   reg q_pop;
   reg t_pop;
+  reg q_take;
+  reg t_take;
+  reg [`RDS_CAUSE_W-1:0] q_cause;
+  reg [`RDS_CAUSE_W-1:0] t_cause;
+  reg [FLAG_W-1:0] q_head_flag;
+  reg [FLAG_W-1:0] t_head_flag;
+  reg [ID_W-1:0] start_id;
 
   always @(*) begin
     disp_state_next = disp_state_reg;
@@ -331,32 +483,50 @@ module rds_feeder #(
     disp_band_next = disp_band_reg;
     trap_valid_next = trap_valid_reg;
     trap_ctx_next = trap_ctx_reg;
+    drop_valid_next = drop_valid_reg;
+    drop_ctx_next = drop_ctx_reg;
     alloc_next = alloc_reg;
     start_next = start_reg;
     busy_next = busy_reg;
     started_next = started_reg;
-    q_done_next = q_done_reg;
-    t_done_next = t_done_reg;
     job_next = job_reg;
     ctx_next = ctx_reg;
     set_next = set_reg;
+    slot_id_next = slot_id_reg;
+    cut_next = cut_reg;
+    next_id_next = next_id_reg;
+    id_started_next = id_started_reg;
+    id_cut_next = id_cut_reg;
+    id_cause_next = id_cause_reg;
     row_pending_next = q_sym_valid;
     row_sym_next = q_sym_valid ? q_sym : row_sym_reg;
+    row_flag_next = row_flag_reg;
     t_pending_next = t_sym_valid;
     t_pend_sym_next = t_sym_valid ? t_sym : t_pend_sym_reg;
+    t_pend_flag_next = t_pend_flag_reg;
     qf_sym_next = qf_sym_reg;
     qf_row_next = qf_row_reg;
+    qf_flag_next = qf_flag_reg;
     qf_head_next = qf_head_reg;
     qf_tail_next = qf_tail_reg;
     tf_sym_next = tf_sym_reg;
+    tf_flag_next = tf_flag_reg;
     tf_head_next = tf_head_reg;
     tf_tail_next = tf_tail_reg;
     cf_ctx_next = cf_ctx_reg;
+    cf_id_next = cf_id_reg;
+    cf_abort_next = cf_abort_reg;
     cf_head_next = cf_head_reg;
     cf_tail_next = cf_tail_reg;
     cmp_valid_next = cmp_valid_reg;
     cmp_res_next = cmp_res_reg;
     cmp_ctx_next = cmp_ctx_reg;
+    start_ctx_next = start_ctx_reg;
+    commit_valid_next = 1'b0;
+    commit_ctx_next = commit_ctx_reg;
+    commit_last_ok_next = commit_last_ok_reg;
+    commit_last_d_next = commit_last_d_reg;
+    commit_score_next = commit_score_reg;
     stream_load = 1'b0;
     q_span = {SPAN_W{1'b0}};
     t_span = {SPAN_W{1'b0}};
@@ -365,11 +535,22 @@ module rds_feeder #(
     new_job = {`RDS_JOB_W{1'b0}};
     new_ctx = pick_ctx_reg;
     job_take = 1'b0;
+    skip = 1'b0;
     cmp_load = 1'b0;
     res_take = 1'b0;
     trap_res = {`RDS_RES_W{1'b0}};
+    head_ctx = cf_ctx_reg[cf_head_reg*`RDS_CTX_W+:`RDS_CTX_W];
+    head_id = cf_id_reg[cf_head_reg*ID_W+:ID_W];
+    head_trap = res_i[`RDS_RES_TERM] == `RDS_TERM_TRAP;
     q_pop = 1'b0;
     t_pop = 1'b0;
+    q_head_flag = qf_flag_reg[qf_head_reg*FLAG_W+:FLAG_W];
+    t_head_flag = tf_flag_reg[tf_head_reg*FLAG_W+:FLAG_W];
+    q_take = q_ready_i && q_valid_o;
+    t_take = t_ready_i && t_valid_o;
+    q_cause = q_head_flag[FLAG_WINDOW] ? `RDS_CAUSE_WINDOW : `RDS_CAUSE_AXI_READ;
+    t_cause = t_head_flag[FLAG_WINDOW] ? `RDS_CAUSE_WINDOW : `RDS_CAUSE_AXI_READ;
+    start_id = slot_id_reg[start_reg*ID_W+:ID_W];
 
     // Fill the context from the descriptor
     new_ctx[`RDS_CTX_SET] = d_set;
@@ -437,7 +618,7 @@ module rds_feeder #(
         q_beat_span = ({13'd0, q_first_reg[3:0]} + q_span) >> 4;
         t_beat_span = ({13'd0, t_first_reg[3:0]} + t_span) >> 4;
         desc_bad_next = rule_mode || rule_band || rule_zdrop || rule_len || rule_rsize || rule_rbase;
-        band_other_next = d_band != group_band;
+        band_other_next = d_band != pick_band;
         q_beats_next = (q_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : q_beat_span[BEATS_W-1:0] + 11'd1;
         t_beats_next = (t_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : t_beat_span[BEATS_W-1:0] + 11'd1;
         disp_state_next = DISP_CHECK;
@@ -472,12 +653,13 @@ module rds_feeder #(
           stream_load = 1'b1;
           busy_next[alloc_reg] = 1'b1;
           started_next[alloc_reg] = 1'b0;
-          q_done_next[alloc_reg] = 1'b0;
-          t_done_next[alloc_reg] = 1'b0;
+          cut_next[alloc_reg] = 1'b0;
           job_next[alloc_reg*`RDS_JOB_W+:`RDS_JOB_W] = new_job;
           ctx_next[alloc_reg*`RDS_CTX_W+:`RDS_CTX_W] = new_ctx;
           ctx_next[alloc_reg*`RDS_CTX_W+`RDS_CTX_HELD] = 1'b1;
           set_next[alloc_reg*`RDS_SET_W+:`RDS_SET_W] = d_set;
+          slot_id_next[alloc_reg*ID_W+:ID_W] = next_id_reg;
+          next_id_next = next_id_reg + 1'b1;
           alloc_next = !alloc_reg;
           disp_state_next = DISP_IDLE;
         end
@@ -487,42 +669,67 @@ module rds_feeder #(
       end
     endcase
 
-    // Start the oldest dispatched job
-    if (busy_reg[start_reg] && !started_reg[start_reg] && cf_count_reg != CTX_FULL) begin
+    // Drop a squashed job that has not started: its streams stop at once
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (cut[k]) begin
+        cut_next[k] = 1'b1;
+        id_cut_next[slot_id_reg[k*ID_W+:ID_W]] = 1'b1;
+      end
+    end
+
+    // Start the oldest dispatched job, or pass a dropped one to the completion port
+    if (job_valid_o) begin
       job_take = job_ready_i;
     end
     if (job_take) begin
       started_next[start_reg] = 1'b1;
       start_next = !start_reg;
+      id_started_next[start_id] = 1'b1;
       cf_ctx_next[cf_tail_reg*`RDS_CTX_W+:`RDS_CTX_W] = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+      cf_id_next[cf_tail_reg*ID_W+:ID_W] = start_id;
+      cf_abort_next[cf_tail_reg] = 1'b0;
       cf_tail_next = cf_tail_reg + 2'd1;
+      start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+    end
+    if (busy_reg[start_reg] && !started_reg[start_reg] && cut_reg[start_reg] && !drop_valid_reg) begin
+      skip = 1'b1;
+      started_next[start_reg] = 1'b1;
+      start_next = !start_reg;
+      drop_valid_next = 1'b1;
+      drop_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
     end
 
     // Free a slot once its job has started and both streams are unpacked
-    if (q_done) begin
-      q_done_next[q_done_slot] = 1'b1;
-    end
-    if (t_done) begin
-      t_done_next[t_done_slot] = 1'b1;
-    end
+    // A dropped job's slot waits until its reads already on the bus are back.
     for (k = 0; k < SLOTS; k = k + 1) begin
-      if (busy_reg[k] && started_reg[k] && q_done_reg[k] && t_done_reg[k]) begin
+      if (busy_reg[k] && started_reg[k] &&
+          (cut_reg[k] ? (q_idle[k] && t_idle[k]) : (q_done_reg[k] && t_done_reg[k]))) begin
         busy_next[k] = 1'b0;
       end
     end
 
     // Queue each query residue with the row read for it last cycle
+    if (q_sym_valid) begin
+      row_flag_next = {q_sym_window, q_sym_bad, slot_id_reg[q_sym_slot*ID_W+:ID_W]};
+    end
+    if (t_sym_valid) begin
+      t_pend_flag_next = {t_sym_window, t_sym_bad, slot_id_reg[t_sym_slot*ID_W+:ID_W]};
+    end
     if (row_pending_reg) begin
       qf_sym_next[qf_tail_reg*`RDS_SYM_W+:`RDS_SYM_W] = row_sym_reg;
       qf_row_next[qf_tail_reg*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W] = rd_row_i;
+      qf_flag_next[qf_tail_reg*FLAG_W+:FLAG_W] = row_flag_reg;
       qf_tail_next = qf_tail_reg + 2'd1;
     end
     if (t_pending_reg) begin
       tf_sym_next[tf_tail_reg*`RDS_SYM_W+:`RDS_SYM_W] = t_pend_sym_reg;
+      tf_flag_next[tf_tail_reg*FLAG_W+:FLAG_W] = t_pend_flag_reg;
       tf_tail_next = tf_tail_reg + 2'd1;
     end
-    q_pop = q_ready_i && qf_count_reg != {FIFO_COUNT_W{1'b0}};
-    t_pop = t_ready_i && tf_count_reg != {FIFO_COUNT_W{1'b0}};
+
+    // Residues of a dropped job leave the queue without reaching the core
+    q_pop = q_take || (qf_count_reg != {FIFO_COUNT_W{1'b0}} && id_cut_reg[q_head_flag[ID_W-1:0]]);
+    t_pop = t_take || (tf_count_reg != {FIFO_COUNT_W{1'b0}} && id_cut_reg[t_head_flag[ID_W-1:0]]);
     if (q_pop) begin
       qf_head_next = qf_head_reg + 2'd1;
     end
@@ -530,9 +737,37 @@ module rds_feeder #(
       tf_head_next = tf_head_reg + 2'd1;
     end
 
-    // Pass on a dispatch trap first, then the core result with its context
+    // Keep the cause of the first bad residue that the core takes
+    // Both taken in one cycle are needed on one anti-diagonal, where the lower
+    // code, WINDOW, wins.
+    if (q_take && q_head_flag[FLAG_BAD] &&
+        id_cause_reg[q_head_flag[ID_W-1:0]*`RDS_CAUSE_W+:`RDS_CAUSE_W] == `RDS_CAUSE_NONE) begin
+      id_cause_next[q_head_flag[ID_W-1:0]*`RDS_CAUSE_W+:`RDS_CAUSE_W] = q_cause;
+    end
+    if (t_take && t_head_flag[FLAG_BAD] &&
+        id_cause_reg[t_head_flag[ID_W-1:0]*`RDS_CAUSE_W+:`RDS_CAUSE_W] == `RDS_CAUSE_NONE &&
+        !(q_take && q_head_flag[FLAG_BAD] && q_head_flag[ID_W-1:0] == t_head_flag[ID_W-1:0] &&
+          q_cause == `RDS_CAUSE_WINDOW)) begin
+      id_cause_next[t_head_flag[ID_W-1:0]*`RDS_CAUSE_W+:`RDS_CAUSE_W] = t_cause;
+    end
+
+    // Clear the number of a new job
+    if (stream_load) begin
+      id_started_next[next_id_reg] = 1'b0;
+      id_cut_next[next_id_reg] = 1'b0;
+      id_cause_next[next_id_reg*`RDS_CAUSE_W+:`RDS_CAUSE_W] = `RDS_CAUSE_NONE;
+    end
+
+    // Abort a squashed job that the core still runs
+    // An abort always hits the oldest job whose result is not taken, so only
+    // that one is aborted, and never while a result is out.
+    if (abort_o) begin
+      cf_abort_next[cf_head_reg] = 1'b1;
+    end
+
+    // Pass on a dispatch trap first, then a dropped job, then the core result
     trap_res[`RDS_RES_TERM] = `RDS_TERM_TRAP;
-    trap_res[`RDS_RES_TAG] = trap_ctx_reg[`RDS_CTX_TAG];
+    trap_res[`RDS_RES_TAG] = trap_valid_reg ? trap_ctx_reg[`RDS_CTX_TAG] : drop_ctx_reg[`RDS_CTX_TAG];
     cmp_load = !cmp_valid_reg || cmp_ready_i;
     if (cmp_valid_reg && cmp_ready_i) begin
       cmp_valid_next = 1'b0;
@@ -542,22 +777,55 @@ module rds_feeder #(
       cmp_res_next = trap_res;
       cmp_ctx_next = trap_ctx_reg;
       trap_valid_next = 1'b0;
-    end else if (cmp_load && res_valid_i && cf_count_reg != {CTX_COUNT_W{1'b0}}) begin
+    end else if (cmp_load && drop_valid_reg) begin
+      cmp_valid_next = 1'b1;
+      cmp_res_next = trap_res;
+      cmp_ctx_next = drop_ctx_reg;
+      drop_valid_next = 1'b0;
+    end else if (cmp_load && res_valid_i && cf_count_reg != {CTX_COUNT_W{1'b0}} && head_judged_reg) begin
       res_take = 1'b1;
       cmp_valid_next = 1'b1;
       cmp_res_next = res_i;
-      cmp_ctx_next = cf_ctx_reg[cf_head_reg*`RDS_CTX_W+:`RDS_CTX_W];
+      cmp_ctx_next = head_ctx;
       cf_head_next = cf_head_reg + 2'd1;
+
+      // A trap of a job that is not squashed commits here
+      if (head_trap && !head_squash_reg) begin
+        cmp_ctx_next[`RDS_CTX_CAUSE] = id_cause_reg[head_id*`RDS_CAUSE_W+:`RDS_CAUSE_W];
+        commit_valid_next = 1'b1;
+        commit_ctx_next = cmp_ctx_next;
+        commit_last_ok_next = res_i[`RDS_RES_LAST_D_OK];
+        commit_last_d_next = res_i[`RDS_RES_LAST_D_OK] ? res_i[`RDS_RES_LAST_D] : {`RDS_DIAG_W{1'b0}};
+        commit_score_next = res_i[`RDS_RES_LAST_D_OK] ? res_i[`RDS_RES_SCORE] : {`RDS_SCORE_W{1'b0}};
+      end
     end
 
     // Keep the queue counts
     qf_count_next = qf_count_reg + {2'd0, row_pending_reg} - {2'd0, q_pop};
     tf_count_next = tf_count_reg + {2'd0, t_pending_reg} - {2'd0, t_pop};
     cf_count_next = cf_count_reg + {2'd0, job_take} - {2'd0, res_take};
-    q_ahead_next  = q_ahead_reg + {3'd0, q_done} - {3'd0, res_take};
 
     q_load_addr   = q_first_reg[`RDS_AXI_ADDR_W-1:4];
     t_load_addr   = t_first_reg[`RDS_AXI_ADDR_W-1:4];
+  end
+
+  // Note the end of each stream
+  // A dropped job whose query stream had ended counts as a result taken.
+  always @(*) begin
+    q_done_next = q_done_reg;
+    t_done_next = t_done_reg;
+    if (stream_load) begin
+      q_done_next[alloc_reg] = 1'b0;
+      t_done_next[alloc_reg] = 1'b0;
+    end
+    if (q_done) begin
+      q_done_next[q_done_slot] = 1'b1;
+    end
+    if (t_done) begin
+      t_done_next[t_done_slot] = 1'b1;
+    end
+    q_ahead_next = q_ahead_reg + {3'd0, q_done} - {3'd0, res_take} -
+        {3'd0, skip && q_done_reg[start_reg]};
   end
 
   always @(posedge clk) begin
@@ -570,12 +838,20 @@ module rds_feeder #(
       disp_cause_reg <= `RDS_CAUSE_NONE;
       disp_band_reg <= `RDS_BAND_64;
       trap_valid_reg <= 1'b0;
+      drop_valid_reg <= 1'b0;
       alloc_reg <= 1'b0;
       start_reg <= 1'b0;
       busy_reg <= {SLOTS{1'b0}};
       started_reg <= {SLOTS{1'b0}};
       q_done_reg <= {SLOTS{1'b0}};
       t_done_reg <= {SLOTS{1'b0}};
+      judged_reg <= {SLOTS{1'b0}};
+      slot_squash_reg <= {SLOTS{1'b0}};
+      cut_reg <= {SLOTS{1'b0}};
+      next_id_reg <= {ID_W{1'b0}};
+      id_started_reg <= {IDS{1'b0}};
+      id_cut_reg <= {IDS{1'b0}};
+      id_cause_reg <= {(IDS * `RDS_CAUSE_W) {1'b0}};
       row_pending_reg <= 1'b0;
       t_pending_reg <= 1'b0;
       qf_head_reg <= {FIFO_PTR_W{1'b0}};
@@ -587,8 +863,16 @@ module rds_feeder #(
       cf_head_reg <= {CTX_PTR_W{1'b0}};
       cf_tail_reg <= {CTX_PTR_W{1'b0}};
       cf_count_reg <= {CTX_COUNT_W{1'b0}};
+      cf_abort_reg <= {CTX_DEPTH{1'b0}};
+      offered_reg <= 1'b0;
+      part_seen_reg <= `RDS_PART_4X64;
+      part_settle_reg <= 2'd0;
+      head_judged_reg <= 1'b0;
+      head_squash_reg <= 1'b0;
       q_ahead_reg <= {AHEAD_W{1'b0}};
       cmp_valid_reg <= 1'b0;
+      start_valid_reg <= 1'b0;
+      commit_valid_reg <= 1'b0;
     end else begin
       disp_state_reg <= disp_state_next;
       desc_bad_reg <= desc_bad_next;
@@ -598,12 +882,21 @@ module rds_feeder #(
       disp_cause_reg <= disp_cause_next;
       disp_band_reg <= disp_band_next;
       trap_valid_reg <= trap_valid_next;
+      drop_valid_reg <= drop_valid_next;
       alloc_reg <= alloc_next;
       start_reg <= start_next;
       busy_reg <= busy_next;
       started_reg <= started_next;
       q_done_reg <= q_done_next;
       t_done_reg <= t_done_next;
+      judged_reg <= busy_reg;
+      slot_squash_reg[0] <= squashed(slot_queue[0], slot_seq[0], squash_i, squash_seq_i);
+      slot_squash_reg[1] <= squashed(slot_queue[1], slot_seq[1], squash_i, squash_seq_i);
+      cut_reg <= cut_next;
+      next_id_reg <= next_id_next;
+      id_started_reg <= id_started_next;
+      id_cut_reg <= id_cut_next;
+      id_cause_reg <= id_cause_next;
       row_pending_reg <= row_pending_next;
       t_pending_reg <= t_pending_next;
       qf_head_reg <= qf_head_next;
@@ -615,8 +908,19 @@ module rds_feeder #(
       cf_head_reg <= cf_head_next;
       cf_tail_reg <= cf_tail_next;
       cf_count_reg <= cf_count_next;
+      cf_abort_reg <= cf_abort_next;
+      offered_reg <= job_valid_o && !job_ready_i;
+      part_seen_reg <= part_i;
+      if (part_i != part_seen_reg) part_settle_reg <= PART_SETTLE;
+      else if (part_settle_reg != 2'd0) part_settle_reg <= part_settle_reg - 2'd1;
+      head_judged_reg <= cf_count_reg != {CTX_COUNT_W{1'b0}} && !res_take;
+      head_squash_reg <= squashed(
+          head_ctx[`RDS_CTX_QUEUE], head_ctx[`RDS_CTX_SEQ], squash_i, squash_seq_i
+      );
       q_ahead_reg <= q_ahead_next;
       cmp_valid_reg <= cmp_valid_next;
+      start_valid_reg <= job_take;
+      commit_valid_reg <= commit_valid_next;
     end
   end
 
@@ -637,17 +941,29 @@ module rds_feeder #(
     q_beats_reg <= q_beats_next;
     t_beats_reg <= t_beats_next;
     trap_ctx_reg <= trap_ctx_next;
+    drop_ctx_reg <= drop_ctx_next;
     job_reg <= job_next;
     ctx_reg <= ctx_next;
     set_reg <= set_next;
+    slot_id_reg <= slot_id_next;
     row_sym_reg <= row_sym_next;
+    row_flag_reg <= row_flag_next;
     t_pend_sym_reg <= t_pend_sym_next;
+    t_pend_flag_reg <= t_pend_flag_next;
     qf_sym_reg <= qf_sym_next;
     qf_row_reg <= qf_row_next;
+    qf_flag_reg <= qf_flag_next;
     tf_sym_reg <= tf_sym_next;
+    tf_flag_reg <= tf_flag_next;
     cf_ctx_reg <= cf_ctx_next;
+    cf_id_reg <= cf_id_next;
     cmp_res_reg <= cmp_res_next;
     cmp_ctx_reg <= cmp_ctx_next;
+    start_ctx_reg <= start_ctx_next;
+    commit_ctx_reg <= commit_ctx_next;
+    commit_last_ok_reg <= commit_last_ok_next;
+    commit_last_d_reg <= commit_last_d_next;
+    commit_score_reg <= commit_score_next;
   end
 
   // Query stream
@@ -675,15 +991,16 @@ module rds_feeder #(
       .rsp_data_i      (qrsp_data_i),
       .rsp_err_i       (qrsp_err_i),
       .rsp_last_i      (qrsp_last_i),
+      .cut_i           (cut),
+      .idle_o          (q_idle),
       .room_i          (q_room),
       .sym_valid_o     (q_sym_valid),
       .sym_o           (q_sym),
+      .sym_bad_o       (q_sym_bad),
+      .sym_window_o    (q_sym_window),
       .sym_slot_o      (q_sym_slot),
       .done_o          (q_done),
-      .done_slot_o     (q_done_slot),
-      .mark_valid_o    (qmark_valid_o),
-      .mark_cause_o    (qmark_cause_o),
-      .mark_index_o    (qmark_row_o)
+      .done_slot_o     (q_done_slot)
   );
 
   // Target stream
@@ -711,18 +1028,20 @@ module rds_feeder #(
       .rsp_data_i      (trsp_data_i),
       .rsp_err_i       (trsp_err_i),
       .rsp_last_i      (trsp_last_i),
+      .cut_i           (cut),
+      .idle_o          (t_idle),
       .room_i          (t_room),
       .sym_valid_o     (t_sym_valid),
       .sym_o           (t_sym),
+      .sym_bad_o       (t_sym_bad),
+      .sym_window_o    (t_sym_window),
       .sym_slot_o      (t_sym_slot),
       .done_o          (t_done),
-      .done_slot_o     (t_done_slot),
-      .mark_valid_o    (tmark_valid_o),
-      .mark_cause_o    (tmark_cause_o),
-      .mark_index_o    (tmark_col_o)
+      .done_slot_o     (t_done_slot)
   );
 
-  assign pick_ready_o = disp_state_reg == DISP_IDLE && !disp_valid_reg && !busy_reg[alloc_reg] && !trap_valid_reg;
+  assign pick_ready_o = disp_state_reg == DISP_IDLE && !disp_valid_reg && !busy_reg[alloc_reg] &&
+      !trap_valid_reg;
   assign disp_valid_o = disp_valid_reg;
   assign disp_status_o = disp_status_reg;
   assign disp_cause_o = disp_cause_reg;
@@ -734,21 +1053,51 @@ module rds_feeder #(
   assign rd_set_o = set_reg[q_sym_slot*`RDS_SET_W+:`RDS_SET_W];
   assign rd_sym_o = q_sym;
 
-  assign job_valid_o = busy_reg[start_reg] && !started_reg[start_reg] && cf_count_reg != CTX_FULL;
-  assign job_o = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
-  assign q_valid_o = qf_count_reg != {FIFO_COUNT_W{1'b0}};
+  // Start only a judged job that is not squashed and fits the group in force
+  wire [`RDS_JOB_W-1:0] start_job = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
+  assign job_valid_o = offered_reg || (busy_reg[start_reg] && !started_reg[start_reg] &&
+      judged_reg[start_reg] && !slot_squash_reg[start_reg] && !cut_reg[start_reg] && lead &&
+      part_steady &&
+      (start_job[`RDS_JOB_BAND] == group_band) && cf_count_reg != CTX_FULL);
+  assign job_o = start_job;
+
+  // Offer residues of started jobs only
+  wire [FLAG_W-1:0] q_flag = qf_flag_reg[qf_head_reg*FLAG_W+:FLAG_W];
+  wire [FLAG_W-1:0] t_flag = tf_flag_reg[tf_head_reg*FLAG_W+:FLAG_W];
+  assign q_valid_o = qf_count_reg != {FIFO_COUNT_W{1'b0}} && id_started_reg[q_flag[ID_W-1:0]];
   assign q_sym_o = qf_sym_reg[qf_head_reg*`RDS_SYM_W+:`RDS_SYM_W];
   assign q_prow_o = qf_row_reg[qf_head_reg*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W];
-  assign t_valid_o = tf_count_reg != {FIFO_COUNT_W{1'b0}};
+  assign q_bad_o = q_flag[FLAG_BAD];
+  assign t_valid_o = tf_count_reg != {FIFO_COUNT_W{1'b0}} && id_started_reg[t_flag[ID_W-1:0]];
   assign t_sym_o = tf_sym_reg[tf_head_reg*`RDS_SYM_W+:`RDS_SYM_W];
+  assign t_bad_o = t_flag[FLAG_BAD];
   assign res_ready_o = res_take;
+  assign abort_o = cf_count_reg != {CTX_COUNT_W{1'b0}} && head_judged_reg && head_squash_reg &&
+      !cf_abort_reg[cf_head_reg] && !res_valid_i;
 
   assign cmp_valid_o = cmp_valid_reg;
   assign cmp_res_o = cmp_res_reg;
   assign cmp_ctx_o = cmp_ctx_reg;
 
-  // Reserved descriptor bytes and the target slot tag are not needed
-  wire unused_desc = ^{desc_reg[7], desc_reg[15:11], desc_reg[383:352], desc_reg[511:480], t_sym_slot};
+  // Reports
+  assign start_valid_o = start_valid_reg;
+  assign start_queue_o = start_ctx_reg[`RDS_CTX_QUEUE];
+  assign start_seq_o = start_ctx_reg[`RDS_CTX_SEQ];
+  assign commit_valid_o = commit_valid_reg;
+  assign commit_queue_o = commit_ctx_reg[`RDS_CTX_QUEUE];
+  assign commit_seq_o = commit_ctx_reg[`RDS_CTX_SEQ];
+  assign commit_index_o = commit_ctx_reg[`RDS_CTX_DIDX];
+  assign commit_cause_o = commit_ctx_reg[`RDS_CTX_CAUSE];
+  assign commit_last_ok_o = commit_last_ok_reg;
+  assign commit_last_d_o = commit_last_d_reg;
+  assign commit_score_o = commit_score_reg;
+
+  // Jobs that the partition in force still has to run before it may change
+  wire [SLOTS-1:0] slot_fits = {slot_band[1] == group_band, slot_band[0] == group_band};
+  assign waiting_o = lead && ((busy_reg & ~started_reg & ~cut_reg & slot_fits) != {SLOTS{1'b0}});
+
+  // Reserved descriptor bytes are not needed
+  wire unused_desc = ^{desc_reg[7], desc_reg[15:11], desc_reg[383:352], desc_reg[511:480]};
 
   // Spans of lengths that fail validation may not fit, and such jobs never load
   wire unused_span = ^{q_beat_span[SPAN_W-1:BEATS_W], t_beat_span[SPAN_W-1:BEATS_W]};

@@ -31,18 +31,19 @@ module rds_feeder_stream #(
     input  wire                       rsp_err_i,
     input  wire                       rsp_last_i,
 
+    // Slot of a dropped job, and the slots free for a new job
+    input  wire [1:0] cut_i,
+    output wire [1:0] idle_o,
+
     // Residues, one a cycle while room_i is high
     input  wire                  room_i,
     output wire                  sym_valid_o,
     output wire [`RDS_SYM_W-1:0] sym_o,
+    output wire                  sym_bad_o,
+    output wire                  sym_window_o,
     output wire                  sym_slot_o,
     output wire                  done_o,
-    output wire                  done_slot_o,
-
-    // First residue of a job outside its window or from a failed beat
-    output wire                    mark_valid_o,
-    output wire [`RDS_CAUSE_W-1:0] mark_cause_o,
-    output wire [`RDS_COORD_W-1:0] mark_index_o
+    output wire                  done_slot_o
 );
 
   localparam SLOTS = 2;
@@ -127,8 +128,10 @@ module rds_feeder_stream #(
   reg [BUF_W-1:0] beat_next;
   reg read_pending_reg;
   reg read_pending_next;
-  reg marked_reg;
-  reg marked_next;
+
+  // Dropped slots that the unpacker has not reached yet
+  reg [SLOTS-1:0] skip_reg;
+  reg [SLOTS-1:0] skip_next;
 
   // Buffer ports
   reg buf_we;
@@ -159,9 +162,9 @@ module rds_feeder_stream #(
   reg fetch;
   reg [7:0] cur_byte;
   reg [`RDS_SYM_W-1:0] sym;
+  reg sym_bad;
   reg done;
-  reg mark;
-  reg [`RDS_CAUSE_W-1:0] cause;
+  reg cut_active;
 
   always @(*) begin
     loaded_next = loaded_reg;
@@ -197,7 +200,7 @@ module rds_feeder_stream #(
     beat_valid_next = beat_valid_reg;
     beat_next = beat_reg;
     read_pending_next = 1'b0;
-    marked_next = marked_reg;
+    skip_next = skip_reg;
     buf_we = 1'b0;
     buf_waddr = {(PTR_W + 1) {1'b0}};
     buf_re = 1'b0;
@@ -210,9 +213,9 @@ module rds_feeder_stream #(
     beat_end = 1'b0;
     fetch = 1'b0;
     done = 1'b0;
-    mark = 1'b0;
-    cause = `RDS_CAUSE_NONE;
+    cut_active = active_reg && cut_i[unpack_slot_reg];
     sym = {`RDS_SYM_W{1'b0}};
+    sym_bad = 1'b0;
     slot_ptr = {PTR_W{1'b0}};
     slot_count = {COUNT_W{1'b0}};
     slot_addr = {BEAT_ADDR_W{1'b0}};
@@ -295,15 +298,33 @@ module rds_feeder_stream #(
     end
     tag_count_next = tag_count_reg + {3'd0, req_load} - {3'd0, rsp_valid_i && rsp_last_i};
 
-    // Start unpacking the next job
-    if (!active_reg && loaded_reg[unpack_slot_reg]) begin
+    // Drop a job: no more requests, and the unpacker passes its slot over
+    // Beats already requested still land in the slot's half, so the slot is
+    // reported idle only once they are all back.
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (cut_i[s] && loaded_reg[s]) begin
+        loaded_next[s] = 1'b0;
+        req_left_next[s*BEATS_W+:BEATS_W] = {BEATS_W{1'b0}};
+        if (unpack_slot_reg == s[0]) begin
+          unpack_slot_next = !unpack_slot_reg;
+          active_next = 1'b0;
+        end else begin
+          skip_next[s] = 1'b1;
+        end
+      end
+    end
+
+    // Start unpacking the next job, or pass over a dropped one
+    if (!active_reg && skip_reg[unpack_slot_reg]) begin
+      skip_next[unpack_slot_reg] = 1'b0;
+      unpack_slot_next = !unpack_slot_reg;
+    end else if (!active_reg && loaded_reg[unpack_slot_reg] && !cut_i[unpack_slot_reg]) begin
       active_next = 1'b1;
       produced_next = {`RDS_COORD_W{1'b0}};
       win_left_next = inwin_reg[unpack_slot_reg*`RDS_COORD_W+:`RDS_COORD_W];
       lane_next = lane0_reg[unpack_slot_reg*4+:4];
       sub_next = sub0_reg[unpack_slot_reg*2+:2];
       beat_valid_next = 1'b0;
-      marked_next = 1'b0;
     end
 
     // Take the beat read last cycle straight from the buffer
@@ -317,7 +338,7 @@ module rds_feeder_stream #(
     end
 
     // Unpack one residue
-    if (active_reg && room_i && (!from_window || cur_valid)) begin
+    if (active_reg && !cut_active && room_i && (!from_window || cur_valid)) begin
       produce = 1'b1;
       produced_next = produced_reg + 16'd1;
       if (from_window) begin
@@ -331,16 +352,9 @@ module rds_feeder_stream #(
         if (beat_end || win_left_reg == 16'd1) begin
           beat_valid_next = 1'b0;
         end
-        if (cur_beat[`RDS_AXI_DATA_W] && !marked_reg) begin
-          mark  = 1'b1;
-          cause = `RDS_CAUSE_AXI_READ;
-        end
-      end else if (!marked_reg) begin
-        mark  = 1'b1;
-        cause = `RDS_CAUSE_WINDOW;
-      end
-      if (mark) begin
-        marked_next = 1'b1;
+        sym_bad = cur_beat[`RDS_AXI_DATA_W];
+      end else begin
+        sym_bad = 1'b1;
       end
       if (produced_next == len_reg[unpack_slot_reg*`RDS_COORD_W+:`RDS_COORD_W]) begin
         done = 1'b1;
@@ -353,8 +367,8 @@ module rds_feeder_stream #(
     // Read the next beat as the current one runs out
     slot_count = avail_reg[unpack_slot_reg*COUNT_W+:COUNT_W];
     slot_left  = read_left_reg[unpack_slot_reg*BEATS_W+:BEATS_W];
-    if (active_reg && slot_left != {BEATS_W{1'b0}} && slot_count != {COUNT_W{1'b0}} &&
-        (!cur_valid || (produce && beat_end))) begin
+    if (active_reg && !cut_active && slot_left != {BEATS_W{1'b0}} &&
+        slot_count != {COUNT_W{1'b0}} && (!cur_valid || (produce && beat_end))) begin
       fetch = 1'b1;
       slot_ptr = rptr_reg[unpack_slot_reg*PTR_W+:PTR_W];
       buf_re = 1'b1;
@@ -425,7 +439,7 @@ module rds_feeder_stream #(
       sub_reg <= 2'd0;
       beat_valid_reg <= 1'b0;
       read_pending_reg <= 1'b0;
-      marked_reg <= 1'b0;
+      skip_reg <= {SLOTS{1'b0}};
     end else begin
       loaded_reg <= loaded_next;
       settle_reg <= settle_next;
@@ -454,7 +468,7 @@ module rds_feeder_stream #(
       sub_reg <= sub_next;
       beat_valid_reg <= beat_valid_next;
       read_pending_reg <= read_pending_next;
-      marked_reg <= marked_next;
+      skip_reg <= skip_next;
     end
   end
 
@@ -486,11 +500,19 @@ module rds_feeder_stream #(
   assign rsp_ready_o = 1'b1;
   assign sym_valid_o = produce;
   assign sym_o = sym;
+  assign sym_bad_o = sym_bad;
+  assign sym_window_o = !from_window;
   assign sym_slot_o = unpack_slot_reg;
   assign done_o = done;
   assign done_slot_o = unpack_slot_reg;
-  assign mark_valid_o = mark;
-  assign mark_cause_o = cause;
-  assign mark_index_o = produced_next;
+
+  // A slot is idle once nothing of its job is loaded, waiting or on the bus
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_idle
+      assign idle_o[g] = !loaded_reg[g] && !skip_reg[g] &&
+          (held_reg[g*COUNT_W+:COUNT_W] == avail_reg[g*COUNT_W+:COUNT_W]);
+    end
+  endgenerate
 
 endmodule

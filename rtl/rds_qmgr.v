@@ -55,6 +55,19 @@ module rds_qmgr (
     input  wire [      `RDS_NUM_ARRAYS*`RDS_DISP_W-1:0] disp_status_i,
     input  wire [     `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] disp_cause_i,
     input  wire [                `RDS_NUM_ARRAYS*2-1:0] disp_band_i,
+    // Job starts and trap commits of the group leaders
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] start_valid_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] start_queue_i,
+    input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] start_seq_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] commit_valid_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] commit_queue_i,
+    input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] commit_seq_i,
+    input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] commit_index_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] commit_cause_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] commit_last_ok_i,
+    input  wire [      `RDS_NUM_ARRAYS*`RDS_DIAG_W-1:0] commit_last_d_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_SCORE_W-1:0] commit_score_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] waiting_i,
     // Completions
     input  wire                                         done_valid_i,
     input  wire [                     `RDS_QUEUE_W-1:0] done_queue_i,
@@ -72,6 +85,7 @@ module rds_qmgr (
     output wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_o,
     // Partition and statistics
     output wire [                      `RDS_PART_W-1:0] part_o,
+    output wire [                      `RDS_PART_W-1:0] part_pick_o,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] array_idle_i,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] busy_cycle_i,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] cells_valid_i,
@@ -95,8 +109,8 @@ module rds_qmgr (
   wire block_enable;
   wire [`RDS_PART_W-1:0] part_current;
   wire [`RDS_PART_W-1:0] part_effective;
-  wire part_pending;
-  wire pick_idle;
+  wire part_accept;
+  reg part_accept_reg;
 
   wire [QUEUES-1:0] eligible;
   wire [QUEUES*2-1:0] queue_leader;
@@ -118,14 +132,99 @@ module rds_qmgr (
   wire [QUEUES*2-1:0] disp_band;
   wire [QUEUES-1:0] desc_drop;
 
-  // Group leaders of the partition in force
-  wire join01 = part_current[`RDS_PART_JOIN01];
-  wire join23 = part_current[`RDS_PART_JOIN23];
-  wire joinall = part_current[`RDS_PART_JOINALL];
-  wire [ARRAYS-1:0] leader_mask = {!join23 && !joinall, !joinall, !join01 && !joinall, 1'b1};
+  // Group leaders of a partition
+  function [ARRAYS-1:0] leaders;
+    input [`RDS_PART_W-1:0] part;
+    begin
+      leaders = {
+        !part[`RDS_PART_JOIN23] && !part[`RDS_PART_JOINALL],
+        !part[`RDS_PART_JOINALL],
+        !part[`RDS_PART_JOIN01] && !part[`RDS_PART_JOINALL],
+        1'b1
+      };
+    end
+  endfunction
 
-  // Every group is empty, so the partition may switch
-  wire drain_done = pick_idle && (&array_idle_i) && (&(pick_ready_i | ~leader_mask));
+  // Leader and band width of the group of each array
+  function [4*ARRAYS-1:0] groups;
+    input [`RDS_PART_W-1:0] part;
+    begin
+      groups = {2'd3, `RDS_BAND_64, 2'd2, `RDS_BAND_64, 2'd1, `RDS_BAND_64, 2'd0, `RDS_BAND_64};
+      if (part[`RDS_PART_JOINALL]) begin
+        groups = {4{2'd0, `RDS_BAND_256}};
+      end else begin
+        if (part[`RDS_PART_JOIN01]) groups[7:0] = {2{2'd0, `RDS_BAND_128}};
+        if (part[`RDS_PART_JOIN23]) groups[15:8] = {2{2'd2, `RDS_BAND_128}};
+      end
+    end
+  endfunction
+
+  // Groups pick for the partition that will hold
+  wire [ARRAYS-1:0] leader_mask = leaders(part_effective);
+
+  // Arrays whose group a pending change alters
+  wire [4*ARRAYS-1:0] groups_now = groups(part_current);
+  wire [4*ARRAYS-1:0] groups_next = groups(part_effective);
+  reg [ARRAYS-1:0] affected;
+  integer a;
+  always @* begin
+    for (a = 0; a < ARRAYS; a = a + 1) begin
+      affected[a] = groups_now[4*a+:4] != groups_next[4*a+:4];
+    end
+  end
+
+  // The partition may switch once the affected arrays are idle and no job
+  // validated for the old partition still waits to start on them
+  wire drain_done = ((~array_idle_i | waiting_i) & affected) == {ARRAYS{1'b0}};
+
+  // Picks pause for the cycle after an accepted change, while the leader of
+  // each queue still follows the old partition
+  always @(posedge clk) begin
+    if (!rst_n) part_accept_reg <= 1'b0;
+    else part_accept_reg <= part_accept;
+  end
+
+  // Route the starts and trap commits of the leaders to their queues
+  // A queue runs on one group, so at most one leader reports for it in a cycle.
+  reg [QUEUES-1:0] start_valid;
+  reg [QUEUES*IDX_W-1:0] start_seq;
+  reg [QUEUES-1:0] commit_valid;
+  reg [QUEUES*IDX_W-1:0] commit_seq;
+  reg [QUEUES*IDX_W-1:0] commit_index;
+  reg [QUEUES*`RDS_CAUSE_W-1:0] commit_cause;
+  reg [QUEUES-1:0] commit_last_ok;
+  reg [QUEUES*`RDS_DIAG_W-1:0] commit_last_d;
+  reg [QUEUES*`RDS_SCORE_W-1:0] commit_score;
+  integer k;
+  integer r;
+  always @* begin
+    start_valid    = {QUEUES{1'b0}};
+    start_seq      = {(QUEUES * IDX_W) {1'b0}};
+    commit_valid   = {QUEUES{1'b0}};
+    commit_seq     = {(QUEUES * IDX_W) {1'b0}};
+    commit_index   = {(QUEUES * IDX_W) {1'b0}};
+    commit_cause   = {(QUEUES * `RDS_CAUSE_W) {1'b0}};
+    commit_last_ok = {QUEUES{1'b0}};
+    commit_last_d  = {(QUEUES * `RDS_DIAG_W) {1'b0}};
+    commit_score   = {(QUEUES * `RDS_SCORE_W) {1'b0}};
+    for (k = ARRAYS - 1; k >= 0; k = k - 1) begin
+      r = {28'd0, start_queue_i[k*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
+      if (start_valid_i[k]) begin
+        start_valid[r] = 1'b1;
+        start_seq[r*IDX_W+:IDX_W] = start_seq_i[k*IDX_W+:IDX_W];
+      end
+      r = {28'd0, commit_queue_i[k*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
+      if (commit_valid_i[k]) begin
+        commit_valid[r] = 1'b1;
+        commit_seq[r*IDX_W+:IDX_W] = commit_seq_i[k*IDX_W+:IDX_W];
+        commit_index[r*IDX_W+:IDX_W] = commit_index_i[k*IDX_W+:IDX_W];
+        commit_cause[r*`RDS_CAUSE_W+:`RDS_CAUSE_W] = commit_cause_i[k*`RDS_CAUSE_W+:`RDS_CAUSE_W];
+        commit_last_ok[r] = commit_last_ok_i[k];
+        commit_last_d[r*`RDS_DIAG_W+:`RDS_DIAG_W] = commit_last_d_i[k*`RDS_DIAG_W+:`RDS_DIAG_W];
+        commit_score[r*`RDS_SCORE_W+:`RDS_SCORE_W] = commit_score_i[k*`RDS_SCORE_W+:`RDS_SCORE_W];
+      end
+    end
+  end
 
   rds_qmgr_regs u_regs (
       .clk              (clk),
@@ -178,7 +277,7 @@ module rds_qmgr (
       .enable_o         (block_enable),
       .part_o           (part_current),
       .part_effective_o (part_effective),
-      .part_pending_o   (part_pending),
+      .part_accept_o    (part_accept),
       .irq_o            (irq_o)
   );
 
@@ -188,56 +287,65 @@ module rds_qmgr (
       rds_qmgr_queue #(
           .QUEUE(q)
       ) u_queue (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .block_enable_i(block_enable),
-          .part_i        (part_effective),
-          .wr_en_i       (queue_wr_en && (queue_wr_sel == q)),
-          .wr_offset_i   (queue_wr_offset),
-          .wr_data_i     (queue_wr_data),
-          .rd_offset_i   (queue_rd_offset),
-          .rd_data_o     (queue_rd_data[q*DATA_W+:DATA_W]),
-          .pick_i        (pick[q]),
-          .disp_valid_i  (disp_valid[q]),
-          .disp_status_i (disp_status[q*`RDS_DISP_W+:`RDS_DISP_W]),
-          .disp_cause_i  (disp_cause[q*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
-          .disp_index_i  (disp_index[q*IDX_W+:IDX_W]),
-          .disp_seq_i    (disp_seq[q*IDX_W+:IDX_W]),
-          .disp_band_i   (disp_band[q*2+:2]),
-          .desc_drop_i   (desc_drop[q]),
-          .done_valid_i  (done_valid_i && (done_queue_i == q)),
-          .done_seq_i    (done_seq_i),
-          .done_err_i    (done_err_i),
-          .done_trap_i   (done_trap_i),
-          .done_cause_i  (done_cause_i),
-          .done_last_ok_i(done_last_ok_i),
-          .done_last_d_i (done_last_d_i),
-          .done_score_i  (done_score_i),
-          .done_index_i  (done_index_i),
-          .eligible_o    (eligible[q]),
-          .leader_o      (queue_leader[q*2+:2]),
-          .fetch_index_o (fetch_index[q*IDX_W+:IDX_W]),
-          .fetch_seq_o   (fetch_seq[q*IDX_W+:IDX_W]),
-          .desc_base_o   (desc_base[q*BASE_W+:BASE_W]),
-          .desc_slot_o   (desc_slot[q*IDX_W+:IDX_W]),
-          .cpl_base_o    (cpl_base_o[q*BASE_W+:BASE_W]),
-          .cpl_size_o    (cpl_size_o[q*LOG2_W+:LOG2_W]),
-          .squash_o      (squash_o[q]),
-          .squash_seq_o  (squash_seq_o[q*IDX_W+:IDX_W]),
-          .busy_o        (queue_busy[q]),
-          .visible_o     (visible[q]),
-          .irq_set_o     (irq_set[q]),
-          .irq_clear_o   (irq_clear[q]),
-          .ignored_o     (ignored[q])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .block_enable_i  (block_enable),
+          .part_i          (part_effective),
+          .wr_en_i         (queue_wr_en && (queue_wr_sel == q)),
+          .wr_offset_i     (queue_wr_offset),
+          .wr_data_i       (queue_wr_data),
+          .rd_offset_i     (queue_rd_offset),
+          .rd_data_o       (queue_rd_data[q*DATA_W+:DATA_W]),
+          .pick_i          (pick[q]),
+          .disp_valid_i    (disp_valid[q]),
+          .disp_status_i   (disp_status[q*`RDS_DISP_W+:`RDS_DISP_W]),
+          .disp_cause_i    (disp_cause[q*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
+          .disp_index_i    (disp_index[q*IDX_W+:IDX_W]),
+          .disp_seq_i      (disp_seq[q*IDX_W+:IDX_W]),
+          .disp_band_i     (disp_band[q*2+:2]),
+          .desc_drop_i     (desc_drop[q]),
+          .start_valid_i   (start_valid[q]),
+          .start_seq_i     (start_seq[q*IDX_W+:IDX_W]),
+          .back_i          (part_accept_reg && affected[queue_leader[q*2+:2]]),
+          .commit_valid_i  (commit_valid[q]),
+          .commit_seq_i    (commit_seq[q*IDX_W+:IDX_W]),
+          .commit_index_i  (commit_index[q*IDX_W+:IDX_W]),
+          .commit_cause_i  (commit_cause[q*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
+          .commit_last_ok_i(commit_last_ok[q]),
+          .commit_last_d_i (commit_last_d[q*`RDS_DIAG_W+:`RDS_DIAG_W]),
+          .commit_score_i  (commit_score[q*`RDS_SCORE_W+:`RDS_SCORE_W]),
+          .done_valid_i    (done_valid_i && (done_queue_i == q)),
+          .done_seq_i      (done_seq_i),
+          .done_err_i      (done_err_i),
+          .done_trap_i     (done_trap_i),
+          .done_cause_i    (done_cause_i),
+          .done_last_ok_i  (done_last_ok_i),
+          .done_last_d_i   (done_last_d_i),
+          .done_score_i    (done_score_i),
+          .done_index_i    (done_index_i),
+          .eligible_o      (eligible[q]),
+          .leader_o        (queue_leader[q*2+:2]),
+          .fetch_index_o   (fetch_index[q*IDX_W+:IDX_W]),
+          .fetch_seq_o     (fetch_seq[q*IDX_W+:IDX_W]),
+          .desc_base_o     (desc_base[q*BASE_W+:BASE_W]),
+          .desc_slot_o     (desc_slot[q*IDX_W+:IDX_W]),
+          .cpl_base_o      (cpl_base_o[q*BASE_W+:BASE_W]),
+          .cpl_size_o      (cpl_size_o[q*LOG2_W+:LOG2_W]),
+          .squash_o        (squash_o[q]),
+          .squash_seq_o    (squash_seq_o[q*IDX_W+:IDX_W]),
+          .busy_o          (queue_busy[q]),
+          .visible_o       (visible[q]),
+          .irq_set_o       (irq_set[q]),
+          .irq_clear_o     (irq_clear[q]),
+          .ignored_o       (ignored[q])
       );
     end
   endgenerate
 
-  // Picks stop while a partition change drains
   rds_qmgr_pick u_pick (
       .clk           (clk),
       .rst_n         (rst_n),
-      .pick_enable_i (!part_pending),
+      .pick_enable_i (!part_accept_reg),
       .leader_mask_i (leader_mask),
       .eligible_i    (eligible),
       .queue_leader_i(queue_leader),
@@ -248,7 +356,6 @@ module rds_qmgr (
       .squash_i      (squash_o),
       .squash_seq_i  (squash_seq_o),
       .pick_o        (pick),
-      .idle_o        (pick_idle),
       .req_valid_o   (req_valid_o),
       .req_ready_i   (req_ready_i),
       .req_addr_o    (req_addr_o),
@@ -276,5 +383,6 @@ module rds_qmgr (
   );
 
   assign part_o = part_current;
+  assign part_pick_o = part_effective;
 
 endmodule

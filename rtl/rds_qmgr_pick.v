@@ -16,7 +16,6 @@ module rds_qmgr_pick (
     input  wire [             `RDS_NUM_QUEUES-1:0] squash_i,
     input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
     output reg  [             `RDS_NUM_QUEUES-1:0] pick_o,
-    output wire                                    idle_o,
     // Descriptor read requests
     output wire                                    req_valid_o,
     input  wire                                    req_ready_i,
@@ -359,9 +358,5 @@ module rds_qmgr_pick (
     job_context[`RDS_CTX_CAUSE] = err_reg ? `RDS_CAUSE_AXI_READ : `RDS_CAUSE_NONE;
   end
   assign pick_ctx_o = job_context;
-
-  // Nothing picked and not yet answered
-  assign idle_o = (state_reg[0] == LEADER_IDLE) && (state_reg[1] == LEADER_IDLE) &&
-      (state_reg[2] == LEADER_IDLE) && (state_reg[3] == LEADER_IDLE);
 
 endmodule

@@ -22,6 +22,16 @@ module rds_qmgr_queue #(
     input  wire [       `RDS_IDX_W-1:0] disp_seq_i,
     input  wire [                  1:0] disp_band_i,
     input  wire                         desc_drop_i,
+    input  wire                         start_valid_i,
+    input  wire [       `RDS_IDX_W-1:0] start_seq_i,
+    input  wire                         back_i,
+    input  wire                         commit_valid_i,
+    input  wire [       `RDS_IDX_W-1:0] commit_seq_i,
+    input  wire [       `RDS_IDX_W-1:0] commit_index_i,
+    input  wire [     `RDS_CAUSE_W-1:0] commit_cause_i,
+    input  wire                         commit_last_ok_i,
+    input  wire [      `RDS_DIAG_W-1:0] commit_last_d_i,
+    input  wire [     `RDS_SCORE_W-1:0] commit_score_i,
     input  wire                         done_valid_i,
     input  wire [       `RDS_IDX_W-1:0] done_seq_i,
     input  wire                         done_err_i,
@@ -122,19 +132,35 @@ module rds_qmgr_queue #(
   reg [FLIGHT_W-1:0] flight_reg;
   reg [FLIGHT_W-1:0] flight_next;
 
+  // Next job to start, and a squash-back of the jobs from there on
+  reg [IDX_W-1:0] start_seq_reg;
+  reg [IDX_W-1:0] start_seq_next;
+  reg back_reg;
+  reg back_next;
+  reg [FLIGHT_W-1:0] back_count_reg;
+  reg [FLIGHT_W-1:0] back_count_next;
+
   reg advance;
   reg enter_halted;
   reg ignored_pulse;
   reg reset_cmd;
   reg coalesce_fire;
+  reg [IDX_W-1:0] back_size;
 
   // Squash range covers every sequence number from squash_seq_reg onward
-  wire squashing = (state_reg == `RDS_QSTATE_HALTING);
+  // A halt squashes until the queue is empty, a squash-back until its own
+  // jobs have left.
+  wire squashing = (state_reg == `RDS_QSTATE_HALTING) || back_reg;
   wire [IDX_W-1:0] done_from_squash = done_seq_i - squash_seq_reg;
   wire [IDX_W-1:0] disp_from_squash = disp_seq_i - squash_seq_reg;
+  wire [IDX_W-1:0] commit_from_squash = commit_seq_i - squash_seq_reg;
   wire [IDX_W-1:0] early_from_squash = early_seq_reg - squash_seq_reg;
   wire done_squashed = squashing && !done_from_squash[IDX_W-1];
   wire disp_squashed = squashing && !disp_from_squash[IDX_W-1];
+  wire [IDX_W-1:0] start_from_squash = start_seq_i - squash_seq_reg;
+  wire commit_squashed = squashing && !commit_from_squash[IDX_W-1];
+  wire start_squashed = squashing && !start_from_squash[IDX_W-1];
+  wire disp_parked = disp_valid_i && (disp_status_i == `RDS_DISP_PARKED);
 
   // Group leader and band width of a home array
   function [1:0] group_leader;
@@ -185,7 +211,7 @@ module rds_qmgr_queue #(
   reg cpl_free_reg;
 
   wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !parked_reg && !steer_pending_reg &&
-      (leader_home_reg == home_reg) && !pick_reg;
+      !back_reg && (leader_home_reg == home_reg) && !pick_reg;
   assign eligible_o = block_enable_i && queue_ready && (desc_prod_reg != fetch_index_reg) &&
       cpl_free_reg;
 
@@ -235,6 +261,10 @@ module rds_qmgr_queue #(
     early_valid_next    = early_valid_reg;
     early_seq_next      = early_seq_reg;
     flight_next         = flight_reg;
+    start_seq_next      = start_seq_reg;
+    back_next           = back_reg;
+    back_count_next     = back_count_reg;
+    back_size           = {IDX_W{1'b0}};
     advance             = 1'b0;
     enter_halted        = 1'b0;
     ignored_pulse       = 1'b0;
@@ -252,7 +282,28 @@ module rds_qmgr_queue #(
     // Count jobs in flight
     flight_next = flight_reg + {{(FLIGHT_W - 1) {1'b0}}, pick_reg} -
         {{(FLIGHT_W - 1) {1'b0}}, done_valid_i} - {{(FLIGHT_W - 1) {1'b0}}, desc_drop_i} -
-        {{(FLIGHT_W - 1) {1'b0}}, disp_valid_i && (disp_status_i == `RDS_DISP_PARKED)};
+        {{(FLIGHT_W - 1) {1'b0}}, disp_parked};
+
+    // Follow the starts, so that a squash-back knows where to begin
+    // A squashed job that started before its slot saw the squash is ignored.
+    if (start_valid_i && !start_squashed) begin
+      start_seq_next = start_seq_i + 1'b1;
+    end
+
+    // Count the jobs of a squash-back out, then roll back to the first of them
+    // In-flight jobs keep the index and sequence number a fixed distance apart,
+    // which gives the descriptor index of the first job.
+    if (back_reg) begin
+      back_count_next = back_count_reg - {{(FLIGHT_W - 1) {1'b0}}, done_valid_i && done_squashed} -
+          {{(FLIGHT_W - 1) {1'b0}}, desc_drop_i} -
+          {{(FLIGHT_W - 1) {1'b0}}, disp_parked && disp_squashed};
+      if (back_count_next == {FLIGHT_W{1'b0}}) begin
+        back_next        = 1'b0;
+        fetch_index_next = fetch_index_reg - (fetch_seq_reg - squash_seq_reg);
+        fetch_seq_next   = squash_seq_reg;
+        start_seq_next   = squash_seq_reg;
+      end
+    end
 
     // Make an early trap record visible once its turn comes
     if (early_valid_reg && (early_seq_reg == cpl_prod_reg)) begin
@@ -282,9 +333,26 @@ module rds_qmgr_queue #(
       end
     end
 
+    // Apply a trap that the core committed
+    // It wins over a dispatch trap in the same cycle, because a started job is
+    // older than one in dispatch.
+    if (commit_valid_i && !commit_squashed) begin
+      fetch_index_next  = commit_index_i;
+      fetch_seq_next    = commit_seq_i + 1'b1;
+      squash_seq_next   = commit_seq_i + 1'b1;
+      state_next        = `RDS_QSTATE_HALTING;
+      trap_cause_next   = commit_cause_i;
+      trap_last_ok_next = commit_last_ok_i;
+      trap_failed_next  = 1'b0;
+      trap_index_next   = commit_index_i;
+      trap_last_d_next  = commit_last_d_i;
+      trap_seq_next     = commit_seq_i;
+      trap_score_next   = commit_score_i;
+    end
+
     // Apply the completion
-    // A failed record wins over a dispatch trap in the same cycle, because the
-    // failed job is always the older one.
+    // A failed record wins over a trap in the same cycle, because the failed
+    // job is always the older one.
     if (done_valid_i && !done_squashed) begin
       if (done_err_i) begin
         fetch_index_next  = done_index_i;
@@ -310,6 +378,23 @@ module rds_qmgr_queue #(
     // Drop an early record that a new squash covers
     if (early_valid_reg && squashing && !early_from_squash[IDX_W-1]) begin
       early_valid_next = 1'b0;
+    end
+
+    // A halt takes over a squash-back, because it squashes at least as much
+    if (state_next == `RDS_QSTATE_HALTING) begin
+      back_next = 1'b0;
+    end
+
+    // Squash back the jobs that have not started, for a partition change
+    // The picks of this cycle and the last are counted, as the first reaches
+    // the indices only at the end of this cycle.
+    if (back_i && !back_reg && (state_next != `RDS_QSTATE_HALTING)) begin
+      back_size = fetch_seq_next - start_seq_next + {{(IDX_W - 1) {1'b0}}, pick_i};
+      if (back_size != {IDX_W{1'b0}}) begin
+        back_next       = 1'b1;
+        back_count_next = back_size[FLIGHT_W-1:0];
+        squash_seq_next = start_seq_next;
+      end
     end
 
     if (advance) begin
@@ -344,6 +429,11 @@ module rds_qmgr_queue #(
         empty && !early_valid_reg) begin
       state_next   = `RDS_QSTATE_HALTED;
       enter_halted = 1'b1;
+    end
+
+    // Nothing waits to start in an empty queue
+    if (empty && !back_next) begin
+      start_seq_next = fetch_seq_next;
     end
 
     // Leave draining with the last job
@@ -461,7 +551,8 @@ module rds_qmgr_queue #(
 
     // Unpark once the home group has the parked width
     if (parked_reg && (home_band == parked_band_reg)) begin
-      parked_next = 1'b0;
+      parked_next      = 1'b0;
+      parked_band_next = 2'd0;
     end
 
     if (ignored_pulse) begin
@@ -503,6 +594,9 @@ module rds_qmgr_queue #(
       early_valid_reg    <= 1'b0;
       early_seq_reg      <= {IDX_W{1'b0}};
       flight_reg         <= {FLIGHT_W{1'b0}};
+      start_seq_reg      <= {IDX_W{1'b0}};
+      back_reg           <= 1'b0;
+      back_count_reg     <= {FLIGHT_W{1'b0}};
       pick_reg           <= 1'b0;
       cpl_free_reg       <= 1'b0;
       leader_reg         <= HOME_RESET;
@@ -540,6 +634,9 @@ module rds_qmgr_queue #(
       early_valid_reg    <= early_valid_next;
       early_seq_reg      <= early_seq_next;
       flight_reg         <= flight_next;
+      start_seq_reg      <= start_seq_next;
+      back_reg           <= back_next;
+      back_count_reg     <= back_count_next;
       pick_reg           <= pick_i;
       cpl_free_reg       <= cpl_free;
       leader_reg         <= group_leader(home_reg, part_i);

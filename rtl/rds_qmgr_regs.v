@@ -58,7 +58,7 @@ module rds_qmgr_regs (
     output wire                                    enable_o,
     output wire [                 `RDS_PART_W-1:0] part_o,
     output wire [                 `RDS_PART_W-1:0] part_effective_o,
-    output wire                                    part_pending_o,
+    output wire                                    part_accept_o,
     output wire                                    irq_o
 );
 
@@ -315,7 +315,7 @@ module rds_qmgr_regs (
   assign enable_o = enable_reg;
   assign part_o = part_current_reg;
   assign part_effective_o = part_pending_reg ? part_requested_reg : part_current_reg;
-  assign part_pending_o = part_pending_reg;
+  assign part_accept_o = part_accept && (part_code != part_current_reg);
   assign irq_o = irq_reg && rst_n;
 
 endmodule

@@ -121,6 +121,7 @@ module rds_top (
 
   // Alignment core
   wire [`RDS_PART_W-1:0] part;
+  wire [`RDS_PART_W-1:0] part_pick;
   wire [ARRAYS-1:0] array_idle;
   wire [ARRAYS-1:0] job_valid;
   wire [ARRAYS-1:0] job_ready;
@@ -129,9 +130,12 @@ module rds_top (
   wire [ARRAYS-1:0] q_ready;
   wire [ARRAYS*`RDS_SYM_W-1:0] q_sym;
   wire [ARRAYS*`RDS_PROF_ROW_W-1:0] q_prow;
+  wire [ARRAYS-1:0] q_bad;
   wire [ARRAYS-1:0] t_valid;
   wire [ARRAYS-1:0] t_ready;
   wire [ARRAYS*`RDS_SYM_W-1:0] t_sym;
+  wire [ARRAYS-1:0] t_bad;
+  wire [ARRAYS-1:0] abort;
   wire [ARRAYS-1:0] res_valid;
   wire [ARRAYS-1:0] res_ready;
   wire [ARRAYS*`RDS_RES_W-1:0] res;
@@ -162,21 +166,24 @@ module rds_top (
   wire [QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size;
   wire [QUEUES-1:0] squash;
   wire [QUEUES*IDX_W-1:0] squash_seq;
-
-  // Cells of each forward pass, counted as its result leaves the core
-  wire [ARRAYS-1:0] cells_valid = res_valid & res_ready;
+  wire [ARRAYS-1:0] cells_valid;
   wire [ARRAYS*SCORE_W-1:0] cells;
 
+  // Job starts, trap commits and jobs that hold a partition change
+  wire [ARRAYS-1:0] start_valid;
+  wire [ARRAYS*`RDS_QUEUE_W-1:0] start_queue;
+  wire [ARRAYS*IDX_W-1:0] start_seq;
+  wire [ARRAYS-1:0] commit_valid;
+  wire [ARRAYS*`RDS_QUEUE_W-1:0] commit_queue;
+  wire [ARRAYS*IDX_W-1:0] commit_seq;
+  wire [ARRAYS*IDX_W-1:0] commit_index;
+  wire [ARRAYS*`RDS_CAUSE_W-1:0] commit_cause;
+  wire [ARRAYS-1:0] commit_last_ok;
+  wire [ARRAYS*`RDS_DIAG_W-1:0] commit_last_d;
+  wire [ARRAYS*SCORE_W-1:0] commit_score;
+  wire [ARRAYS-1:0] waiting;
+
   genvar a;
-  generate
-    for (a = 0; a < ARRAYS; a = a + 1) begin : g_cells
-      // Only the cell count feeds the statistics
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`RDS_RES_W-1:0] result = res[a*`RDS_RES_W+:`RDS_RES_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign cells[a*SCORE_W+:SCORE_W] = result[`RDS_RES_CELLS];
-    end
-  endgenerate
 
   rds_qmgr u_qmgr (
       .clk             (clk),
@@ -237,11 +244,24 @@ module rds_top (
       .done_last_d_i   (done_last_d),
       .done_score_i    (done_score),
       .done_index_i    (done_index),
+      .start_valid_i   (start_valid),
+      .start_queue_i   (start_queue),
+      .start_seq_i     (start_seq),
+      .commit_valid_i  (commit_valid),
+      .commit_queue_i  (commit_queue),
+      .commit_seq_i    (commit_seq),
+      .commit_index_i  (commit_index),
+      .commit_cause_i  (commit_cause),
+      .commit_last_ok_i(commit_last_ok),
+      .commit_last_d_i (commit_last_d),
+      .commit_score_i  (commit_score),
+      .waiting_i       (waiting),
       .cpl_base_o      (cpl_base),
       .cpl_size_o      (cpl_size),
       .squash_o        (squash),
       .squash_seq_o    (squash_seq),
       .part_o          (part),
+      .part_pick_o     (part_pick),
       .array_idle_i    (array_idle),
       .busy_cycle_i    (dir_valid),
       .cells_valid_i   (cells_valid),
@@ -285,80 +305,82 @@ module rds_top (
       localparam integer QREQ = 1 + 2 * a;
       localparam integer TREQ = 2 + 2 * a;
 
-      // Residue marks wait for the trap unit
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire qmark_valid;
-      wire [`RDS_CAUSE_W-1:0] qmark_cause;
-      wire [`RDS_COORD_W-1:0] qmark_row;
-      wire tmark_valid;
-      wire [`RDS_CAUSE_W-1:0] tmark_cause;
-      wire [`RDS_COORD_W-1:0] tmark_col;
-      /* verilator lint_on UNUSEDSIGNAL */
-
       rds_feeder #(
           .ARRAY(a)
       ) u_feeder (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .part_i       (part),
-          .pick_valid_i (pick_valid[a]),
-          .pick_ready_o (pick_ready[a]),
-          .pick_desc_i  (pick_desc),
-          .pick_ctx_i   (pick_ctx),
-          .disp_valid_o (disp_valid[a]),
-          .disp_status_o(disp_status[a*`RDS_DISP_W+:`RDS_DISP_W]),
-          .disp_cause_o (disp_cause[a*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
-          .disp_band_o  (disp_band[a*2+:2]),
-          .acq_valid_o  (acq_valid[a]),
-          .acq_set_o    (acq_set[a*`RDS_SET_W+:`RDS_SET_W]),
-          .acq_grant_i  (acq_grant[a]),
-          .acq_unpub_i  (acq_unpub[a]),
-          .acq_gaps_i   (acq_gaps[a*GAPS_W+:GAPS_W]),
-          .rd_en_o      (row_en[a]),
-          .rd_set_o     (row_set[a*`RDS_SET_W+:`RDS_SET_W]),
-          .rd_sym_o     (row_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
-          .rd_row_i     (row_data[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
-          .qreq_valid_o (req_valid[QREQ]),
-          .qreq_ready_i (req_ready[QREQ]),
-          .qreq_addr_o  (req_addr[QREQ*ADDR_W+:ADDR_W]),
-          .qreq_len_o   (req_len[QREQ*LEN_W+:LEN_W]),
-          .qrsp_valid_i (rsp_valid[QREQ]),
-          .qrsp_ready_o (rsp_ready[QREQ]),
-          .qrsp_data_i  (rsp_data[QREQ*DATA_W+:DATA_W]),
-          .qrsp_err_i   (rsp_err[QREQ]),
-          .qrsp_last_i  (rsp_last[QREQ]),
-          .treq_valid_o (req_valid[TREQ]),
-          .treq_ready_i (req_ready[TREQ]),
-          .treq_addr_o  (req_addr[TREQ*ADDR_W+:ADDR_W]),
-          .treq_len_o   (req_len[TREQ*LEN_W+:LEN_W]),
-          .trsp_valid_i (rsp_valid[TREQ]),
-          .trsp_ready_o (rsp_ready[TREQ]),
-          .trsp_data_i  (rsp_data[TREQ*DATA_W+:DATA_W]),
-          .trsp_err_i   (rsp_err[TREQ]),
-          .trsp_last_i  (rsp_last[TREQ]),
-          .job_valid_o  (job_valid[a]),
-          .job_ready_i  (job_ready[a]),
-          .job_o        (job[a*`RDS_JOB_W+:`RDS_JOB_W]),
-          .q_valid_o    (q_valid[a]),
-          .q_ready_i    (q_ready[a]),
-          .q_sym_o      (q_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
-          .q_prow_o     (q_prow[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
-          .t_valid_o    (t_valid[a]),
-          .t_ready_i    (t_ready[a]),
-          .t_sym_o      (t_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
-          .res_valid_i  (res_valid[a]),
-          .res_ready_o  (res_ready[a]),
-          .res_i        (res[a*`RDS_RES_W+:`RDS_RES_W]),
-          .cmp_valid_o  (cmp_valid[a]),
-          .cmp_ready_i  (cmp_ready[a]),
-          .cmp_res_o    (cmp_res[a*`RDS_RES_W+:`RDS_RES_W]),
-          .cmp_ctx_o    (cmp_ctx[a*`RDS_CTX_W+:`RDS_CTX_W]),
-          .qmark_valid_o(qmark_valid),
-          .qmark_cause_o(qmark_cause),
-          .qmark_row_o  (qmark_row),
-          .tmark_valid_o(tmark_valid),
-          .tmark_cause_o(tmark_cause),
-          .tmark_col_o  (tmark_col)
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .part_i          (part),
+          .part_pick_i     (part_pick),
+          .squash_i        (squash),
+          .squash_seq_i    (squash_seq),
+          .pick_valid_i    (pick_valid[a]),
+          .pick_ready_o    (pick_ready[a]),
+          .pick_desc_i     (pick_desc),
+          .pick_ctx_i      (pick_ctx),
+          .disp_valid_o    (disp_valid[a]),
+          .disp_status_o   (disp_status[a*`RDS_DISP_W+:`RDS_DISP_W]),
+          .disp_cause_o    (disp_cause[a*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
+          .disp_band_o     (disp_band[a*2+:2]),
+          .acq_valid_o     (acq_valid[a]),
+          .acq_set_o       (acq_set[a*`RDS_SET_W+:`RDS_SET_W]),
+          .acq_grant_i     (acq_grant[a]),
+          .acq_unpub_i     (acq_unpub[a]),
+          .acq_gaps_i      (acq_gaps[a*GAPS_W+:GAPS_W]),
+          .rd_en_o         (row_en[a]),
+          .rd_set_o        (row_set[a*`RDS_SET_W+:`RDS_SET_W]),
+          .rd_sym_o        (row_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
+          .rd_row_i        (row_data[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
+          .qreq_valid_o    (req_valid[QREQ]),
+          .qreq_ready_i    (req_ready[QREQ]),
+          .qreq_addr_o     (req_addr[QREQ*ADDR_W+:ADDR_W]),
+          .qreq_len_o      (req_len[QREQ*LEN_W+:LEN_W]),
+          .qrsp_valid_i    (rsp_valid[QREQ]),
+          .qrsp_ready_o    (rsp_ready[QREQ]),
+          .qrsp_data_i     (rsp_data[QREQ*DATA_W+:DATA_W]),
+          .qrsp_err_i      (rsp_err[QREQ]),
+          .qrsp_last_i     (rsp_last[QREQ]),
+          .treq_valid_o    (req_valid[TREQ]),
+          .treq_ready_i    (req_ready[TREQ]),
+          .treq_addr_o     (req_addr[TREQ*ADDR_W+:ADDR_W]),
+          .treq_len_o      (req_len[TREQ*LEN_W+:LEN_W]),
+          .trsp_valid_i    (rsp_valid[TREQ]),
+          .trsp_ready_o    (rsp_ready[TREQ]),
+          .trsp_data_i     (rsp_data[TREQ*DATA_W+:DATA_W]),
+          .trsp_err_i      (rsp_err[TREQ]),
+          .trsp_last_i     (rsp_last[TREQ]),
+          .job_valid_o     (job_valid[a]),
+          .job_ready_i     (job_ready[a]),
+          .job_o           (job[a*`RDS_JOB_W+:`RDS_JOB_W]),
+          .q_valid_o       (q_valid[a]),
+          .q_ready_i       (q_ready[a]),
+          .q_sym_o         (q_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
+          .q_prow_o        (q_prow[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
+          .q_bad_o         (q_bad[a]),
+          .t_valid_o       (t_valid[a]),
+          .t_ready_i       (t_ready[a]),
+          .t_sym_o         (t_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
+          .t_bad_o         (t_bad[a]),
+          .abort_o         (abort[a]),
+          .res_valid_i     (res_valid[a]),
+          .res_ready_o     (res_ready[a]),
+          .res_i           (res[a*`RDS_RES_W+:`RDS_RES_W]),
+          .cmp_valid_o     (cmp_valid[a]),
+          .cmp_ready_i     (cmp_ready[a]),
+          .cmp_res_o       (cmp_res[a*`RDS_RES_W+:`RDS_RES_W]),
+          .cmp_ctx_o       (cmp_ctx[a*`RDS_CTX_W+:`RDS_CTX_W]),
+          .start_valid_o   (start_valid[a]),
+          .start_queue_o   (start_queue[a*`RDS_QUEUE_W+:`RDS_QUEUE_W]),
+          .start_seq_o     (start_seq[a*IDX_W+:IDX_W]),
+          .commit_valid_o  (commit_valid[a]),
+          .commit_queue_o  (commit_queue[a*`RDS_QUEUE_W+:`RDS_QUEUE_W]),
+          .commit_seq_o    (commit_seq[a*IDX_W+:IDX_W]),
+          .commit_index_o  (commit_index[a*IDX_W+:IDX_W]),
+          .commit_cause_o  (commit_cause[a*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
+          .commit_last_ok_o(commit_last_ok[a]),
+          .commit_last_d_o (commit_last_d[a*`RDS_DIAG_W+:`RDS_DIAG_W]),
+          .commit_score_o  (commit_score[a*SCORE_W+:SCORE_W]),
+          .waiting_o       (waiting[a])
       );
     end
   endgenerate
@@ -402,9 +424,12 @@ module rds_top (
       .q_ready_o  (q_ready),
       .q_sym_i    (q_sym),
       .q_prow_i   (q_prow),
+      .q_bad_i    (q_bad),
       .t_valid_i  (t_valid),
       .t_ready_o  (t_ready),
       .t_sym_i    (t_sym),
+      .t_bad_i    (t_bad),
+      .abort_i    (abort),
       .res_valid_o(res_valid),
       .res_ready_i(res_ready),
       .res_o      (res),
@@ -436,6 +461,8 @@ module rds_top (
       .done_index_o  (done_index),
       .rel_valid_o   (rel_valid),
       .rel_set_o     (rel_set),
+      .cells_valid_o (cells_valid),
+      .cells_o       (cells),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),

@@ -29,6 +29,9 @@ module rds_wrback (
     // Parameter set release
     output wire                                         rel_valid_o,
     output wire [                       `RDS_SET_W-1:0] rel_set_o,
+    // Cells of each completion that is written
+    output wire [                  `RDS_NUM_ARRAYS-1:0] cells_valid_o,
+    output wire [     `RDS_NUM_ARRAYS*`RDS_SCORE_W-1:0] cells_o,
     // AXI write channels
     output wire [                    `RDS_AXI_ID_W-1:0] m_axi_awid,
     output wire [                  `RDS_AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -125,6 +128,8 @@ module rds_wrback (
   reg rel_valid_next;
   reg [`RDS_SET_W-1:0] rel_set_reg;
   reg [`RDS_SET_W-1:0] rel_set_next;
+  reg [LEADERS-1:0] cells_valid_reg;
+  reg [`RDS_SCORE_W-1:0] cells_reg;
 
   wire [SLOT_W:0] out_used = out_tail_reg - out_head_reg;
   wire out_room = !out_used[SLOT_W];
@@ -438,8 +443,20 @@ module rds_wrback (
     end
   end
 
+  // Count the cells of a completion as it is taken for writing
+  // A squashed job leaves without a record and adds none.
+  wire [LEADERS-1:0] chosen_mask = {{(LEADERS - 1) {1'b0}}, 1'b1} << chosen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cells_valid_reg <= {LEADERS{1'b0}};
+    end else begin
+      cells_valid_reg <= (take && !take_drop) ? chosen_mask : {LEADERS{1'b0}};
+    end
+  end
+
   // Record payload needs no reset
   always @(posedge clk) begin
+    cells_reg <= take_res[`RDS_RES_CELLS];
     res_reg   <= res_next;
     ctx_reg   <= ctx_next;
     addr_reg  <= addr_next;
@@ -479,6 +496,8 @@ module rds_wrback (
   assign done_index_o = done_reg[OUT_INDEX+:IDX_W];
   assign rel_valid_o = rel_valid_reg;
   assign rel_set_o = rel_set_reg;
+  assign cells_valid_o = cells_valid_reg;
+  assign cells_o = {LEADERS{cells_reg}};
 
   // All writes use one ID, so responses return in issue order. OKAY and
   // EXOKAY both count as success.

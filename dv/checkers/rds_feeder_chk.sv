@@ -31,6 +31,10 @@ module rds_feeder_chk (
     input logic                       t_ready_i,
     input logic [     `RDS_SYM_W-1:0] t_sym_o,
     input logic                       res_valid_i,
+    input logic                       res_ready_o,
+    input logic                       abort_o,
+    input logic                       commit_valid_o,
+    input logic [   `RDS_CAUSE_W-1:0] commit_cause_o,
     input logic                       cmp_valid_o,
     input logic                       cmp_ready_i,
     input logic [     `RDS_RES_W-1:0] cmp_res_o,
@@ -167,6 +171,19 @@ module rds_feeder_chk (
       cmp_ctx_o[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE)
   else $error("rds_feeder: dispatch trap completion without a cause");
 
+  // An abort and a taken result never meet, so the abort hits the oldest job
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && abort_o |-> !res_valid_i && !res_ready_o && cf_count_reg != 3'd0)
+  else $error("rds_feeder: abort beside a result, or with no job started");
+
+  // A trap that commits here comes from a bad residue
+  a_commit_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && commit_valid_o |->
+      commit_cause_o == `RDS_CAUSE_WINDOW || commit_cause_o == `RDS_CAUSE_AXI_READ)
+  else $error("rds_feeder: trap committed with cause %0d", commit_cause_o);
+
   // A pick is answered soon, unless it waits for a busy set
   a_disp_time :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,38 +193,42 @@ module rds_feeder_chk (
 endmodule
 
 bind rds_feeder rds_feeder_chk u_rds_feeder_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pick_valid_i (pick_valid_i),
-    .pick_ready_o (pick_ready_o),
-    .disp_valid_o (disp_valid_o),
-    .disp_status_o(disp_status_o),
-    .disp_cause_o (disp_cause_o),
-    .acq_valid_o  (acq_valid_o),
-    .acq_grant_i  (acq_grant_i),
-    .qreq_valid_o (qreq_valid_o),
-    .qreq_ready_i (qreq_ready_i),
-    .qreq_addr_o  (qreq_addr_o),
-    .qreq_len_o   (qreq_len_o),
-    .treq_valid_o (treq_valid_o),
-    .treq_ready_i (treq_ready_i),
-    .treq_addr_o  (treq_addr_o),
-    .treq_len_o   (treq_len_o),
-    .job_valid_o  (job_valid_o),
-    .job_ready_i  (job_ready_i),
-    .job_o        (job_o),
-    .q_valid_o    (q_valid_o),
-    .q_ready_i    (q_ready_i),
-    .q_sym_o      (q_sym_o),
-    .q_prow_o     (q_prow_o),
-    .t_valid_o    (t_valid_o),
-    .t_ready_i    (t_ready_i),
-    .t_sym_o      (t_sym_o),
-    .res_valid_i  (res_valid_i),
-    .cmp_valid_o  (cmp_valid_o),
-    .cmp_ready_i  (cmp_ready_i),
-    .cmp_res_o    (cmp_res_o),
-    .cmp_ctx_o    (cmp_ctx_o),
-    .group_band   (group_band),
-    .cf_count_reg (cf_count_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pick_valid_i  (pick_valid_i),
+    .pick_ready_o  (pick_ready_o),
+    .disp_valid_o  (disp_valid_o),
+    .disp_status_o (disp_status_o),
+    .disp_cause_o  (disp_cause_o),
+    .acq_valid_o   (acq_valid_o),
+    .acq_grant_i   (acq_grant_i),
+    .qreq_valid_o  (qreq_valid_o),
+    .qreq_ready_i  (qreq_ready_i),
+    .qreq_addr_o   (qreq_addr_o),
+    .qreq_len_o    (qreq_len_o),
+    .treq_valid_o  (treq_valid_o),
+    .treq_ready_i  (treq_ready_i),
+    .treq_addr_o   (treq_addr_o),
+    .treq_len_o    (treq_len_o),
+    .job_valid_o   (job_valid_o),
+    .job_ready_i   (job_ready_i),
+    .job_o         (job_o),
+    .q_valid_o     (q_valid_o),
+    .q_ready_i     (q_ready_i),
+    .q_sym_o       (q_sym_o),
+    .q_prow_o      (q_prow_o),
+    .t_valid_o     (t_valid_o),
+    .t_ready_i     (t_ready_i),
+    .t_sym_o       (t_sym_o),
+    .res_valid_i   (res_valid_i),
+    .res_ready_o   (res_ready_o),
+    .abort_o       (abort_o),
+    .commit_valid_o(commit_valid_o),
+    .commit_cause_o(commit_cause_o),
+    .cmp_valid_o   (cmp_valid_o),
+    .cmp_ready_i   (cmp_ready_i),
+    .cmp_res_o     (cmp_res_o),
+    .cmp_ctx_o     (cmp_ctx_o),
+    .group_band    (group_band),
+    .cf_count_reg  (cf_count_reg)
 );

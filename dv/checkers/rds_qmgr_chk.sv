@@ -39,8 +39,18 @@ module rds_qmgr_chk (
     input logic [                    `RDS_NUM_QUEUES-1:0] pick,
     input logic [                  `RDS_NUM_QUEUES*2-1:0] queue_leader,
     input logic [                    `RDS_NUM_ARRAYS-1:0] leader_mask,
-    input logic                                          part_pending
+    input logic [                        `RDS_PART_W-1:0] part_current,
+    input logic                                          pick_pause
 );
+
+  // Leaders of the partition in force, which may still hand over old picks
+  logic [`RDS_NUM_ARRAYS-1:0] current_mask;
+  assign current_mask = {
+    !part_current[`RDS_PART_JOIN23] && !part_current[`RDS_PART_JOINALL],
+    !part_current[`RDS_PART_JOINALL],
+    !part_current[`RDS_PART_JOIN01] && !part_current[`RDS_PART_JOINALL],
+    1'b1
+  };
 
   // Register port handshakes
   a_no_accept_in_reset :
@@ -107,7 +117,7 @@ module rds_qmgr_chk (
 
   a_pick_leader :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> (pick_valid_o & ~leader_mask) == '0)
+      rst_n |-> (pick_valid_o & ~(leader_mask | current_mask)) == '0)
   else $error("rds_qmgr: descriptor offered to an array that leads no group");
 
   a_pick_held :
@@ -122,7 +132,7 @@ module rds_qmgr_chk (
     for (q = 0; q < `RDS_NUM_QUEUES; q = q + 1) begin : g_queue
       a_pick_eligible :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rst_n && pick[q] |-> eligible[q] && !part_pending)
+          rst_n && pick[q] |-> eligible[q] && !pick_pause)
       else $error("rds_qmgr: queue %0d picked while not eligible", q);
 
       a_pick_group :
@@ -166,6 +176,11 @@ module rds_qmgr_queue_chk (
     input logic                         irq_clear_o,
     input logic [       `RDS_IDX_W-1:0] cpl_prod_reg,
     input logic [       `RDS_IDX_W-1:0] squash_seq_reg,
+    input logic                         squashing,
+    input logic                         back_reg,
+    input logic [                  4:0] back_count_reg,
+    input logic [       `RDS_IDX_W-1:0] fetch_seq_reg,
+    input logic [       `RDS_IDX_W-1:0] start_seq_reg,
     input logic [                  4:0] flight_reg,
     input logic [`RDS_QSTATE_W-1:0] state_reg,
     input logic                         early_valid_reg,
@@ -178,7 +193,7 @@ module rds_qmgr_queue_chk (
   logic done_squashed;
   logic done_ok;
   assign done_from_squash = done_seq_i - squash_seq_reg;
-  assign done_squashed = (state_reg == `RDS_QSTATE_HALTING) && !done_from_squash[IDX_W-1];
+  assign done_squashed = squashing && !done_from_squash[IDX_W-1];
   assign done_ok = done_valid_i && !done_err_i && !done_squashed;
 
   // Remember one early trap record, as the result writer may return it ahead
@@ -226,6 +241,30 @@ module rds_qmgr_queue_chk (
     rst_n && done_ok && done_trap_i && done_seq_i != cpl_prod_reg |-> !early_valid_reg ||
       early_seq_reg == done_seq_i)
   else $error("rds_qmgr: second early trap record %0d while %0d waits", done_seq_i, early_seq_reg);
+
+  // A squash-back covers only jobs in flight, and never runs beside a halt
+  a_back_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && back_reg |-> back_count_reg != '0 && back_count_reg <= flight_reg)
+  else $error("rds_qmgr: squash-back of %0d jobs with %0d in flight", back_count_reg, flight_reg);
+
+  a_back_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && back_reg |-> state_reg != `RDS_QSTATE_HALTING && state_reg != `RDS_QSTATE_HALTED)
+  else $error("rds_qmgr: squash-back in state %0d", state_reg);
+
+  // Outside a squash, the jobs that have not started are the youngest in flight
+  a_start_behind_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && !squashing && (state_reg == `RDS_QSTATE_RUNNING || state_reg == `RDS_QSTATE_DRAINING)
+      |-> IDX_W'(fetch_seq_reg - start_seq_reg) <= IDX_W'(flight_reg))
+  else
+    $error(
+        "rds_qmgr: next start %0d behind fetch %0d with %0d in flight",
+        $sampled(start_seq_reg),
+        $sampled(fetch_seq_reg),
+        $sampled(flight_reg)
+    );
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> state_reg <= `RDS_QSTATE_DRAINING)
@@ -276,7 +315,8 @@ bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
     .pick          (pick),
     .queue_leader  (queue_leader),
     .leader_mask   (leader_mask),
-    .part_pending  (part_pending)
+    .part_current  (part_current),
+    .pick_pause    (part_accept_reg)
 );
 
 bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
@@ -292,6 +332,11 @@ bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
     .irq_clear_o    (irq_clear_o),
     .cpl_prod_reg   (cpl_prod_reg),
     .squash_seq_reg (squash_seq_reg),
+    .squashing      (squashing),
+    .back_reg       (back_reg),
+    .back_count_reg (back_count_reg),
+    .fetch_seq_reg  (fetch_seq_reg),
+    .start_seq_reg  (start_seq_reg),
     .flight_reg     (flight_reg),
     .state_reg      (state_reg),
     .early_valid_reg(early_valid_reg),

@@ -11,6 +11,7 @@ module rds_wrback_chk (
     input logic [               `RDS_QUEUE_W-1:0] done_queue_o,
     input logic                                  done_trap_o,
     input logic                                  rel_valid_o,
+    input logic [            `RDS_NUM_ARRAYS-1:0] cells_valid_o,
     input logic [              `RDS_AXI_ID_W-1:0] m_axi_awid,
     input logic [            `RDS_AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic [                            7:0] m_axi_awlen,
@@ -136,6 +137,11 @@ module rds_wrback_chk (
       busy_reg[done_queue_o])
   else $error("rds_wrback: record of queue %0d returned while none was outstanding", done_queue_o);
 
+  // Cells of at most one written completion a cycle
+  a_cells_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(cells_valid_o))
+  else $error("rds_wrback: cells counted for several completions in one cycle");
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && outstanding == `RDS_AXI_MAX_WRITES);
 
@@ -153,6 +159,7 @@ bind rds_wrback rds_wrback_chk u_rds_wrback_chk (
     .done_queue_o (done_queue_o),
     .done_trap_o  (done_trap_o),
     .rel_valid_o  (rel_valid_o),
+    .cells_valid_o(cells_valid_o),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awlen  (m_axi_awlen),
