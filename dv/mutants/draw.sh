@@ -8,15 +8,17 @@ table=$here/mutants.tsv
 random_source=$here/random_source.bin
 unit=""
 test_name="-"
+class=""
 
 while [[ $# -gt 2 ]]; do
   case $1 in
     --unit) unit=$2; shift 2 ;;
     --test) test_name=$2; shift 2 ;;
+    --class) class=$2; shift 2 ;;
     *) echo "draw: unknown option $1" >&2; exit 2 ;;
   esac
 done
-[[ $# -eq 2 ]] || { echo "usage: draw.sh [--unit NAME] [--test NAME] UNIT-FILES N" >&2; exit 2; }
+[[ $# -eq 2 ]] || { echo "usage: draw.sh [--unit NAME] [--test NAME] [--class control|datapath] UNIT-FILES N" >&2; exit 2; }
 unit_files=$1
 count=$2
 cd "$root"
@@ -44,9 +46,15 @@ awk -f "$here/operators.awk" -v mode=scan "${files[@]}" > "$candidates"
 awk -F '\t' 'NR == FNR { if ($1 !~ /^#/) taken[$2 FS $3] = 1; next } !(($1 FS $2) in taken)' \
   "$table" "$candidates" > "$candidates.free"
 
-# Draw half from control and half from datapath lines
+# Draw half from control and half from datapath lines, or all from one class
 control=$(( (count + 1) / 2 ))
 datapath=$(( count - control ))
+case $class in
+  control) control=$count; datapath=0 ;;
+  datapath) control=0; datapath=$count ;;
+  "") ;;
+  *) echo "draw: unknown class $class" >&2; exit 2 ;;
+esac
 grep -P '\tcontrol\t' "$candidates.free" > "$candidates.control" || true
 grep -P '\tdatapath\t' "$candidates.free" > "$candidates.datapath" || true
 shuf -n "$control" --random-source="$random_source" "$candidates.control" > "$candidates.drawn"
