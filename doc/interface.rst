@@ -1267,8 +1267,8 @@ rolls back to it, PARKED is set and PARKED_BAND holds its width code. The
 queue is not eligible while parked, and the group picks other queues. PARKED
 clears as soon as the group of the queue's home array has width PARKED_BAND,
 after a partition change is accepted or takes effect or a steering change
-moves the queue. A queue reset also clears it. Only an illegal width code
-traps.
+moves the queue, and PARKED_BAND then reads 0. A queue reset also clears
+both. Only an illegal width code traps.
 
 Traps
 -----
@@ -1490,8 +1490,9 @@ cleared by reset.
      - ignored queue commands and ring writes
 
 Busy cycles depend on memory timing. A job squashed during its forward pass
-adds no cells. Without squashes, the sum of STAT_CELLS equals the sum of CELLS
-over the visible completion records.
+adds no cells. A job whose completion record fails still adds its cells,
+because its forward pass ended before the write. Without squashes, the sum of
+STAT_CELLS equals the sum of CELLS over the completion records written.
 
 Where requests meet
 -------------------
