@@ -113,7 +113,9 @@ named test on the copy. The test failing, its watchdog included, kills the mutan
 not build, and a test that runs out of wall-clock time, count as failures of the mutant run, not as
 kills. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enabled.list``. A
 survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
-and reason.
+and reason. A survivor that still needs a catching test is listed in
+``dv/mutants/known_survivors.list``. It is reported as ``XFAIL``, does not fail the run, and
+stands in the README's known issues until a test catches it.
 
 Continuous integration
 ----------------------

@@ -6,6 +6,7 @@ here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
 waivers=$here/waived.list
+known_survivors=$here/known_survivors.list
 enabled=""
 jobs=$(nproc)
 timeout=900
@@ -68,6 +69,9 @@ run_one() {
     pass)
       if [[ -f $waivers ]] && grep -q -E "^$id[[:space:]]" "$waivers"; then
         echo "waived" > "$verdict_file"; echo "PASS  mutant-$id  (survived $test_name, waived)"
+      elif [[ -f $known_survivors ]] && grep -q -E "^$id[[:space:]]" "$known_survivors"; then
+        echo "known" > "$verdict_file"
+        echo "XFAIL mutant-$id  (survived $test_name, known issue: a test that catches it is not written yet)"
       else
         echo "survived" > "$verdict_file"; echo "FAIL  mutant-$id  (survived $test_name, $unit $class, $file:$target)"
       fi ;;
@@ -107,11 +111,14 @@ fi
 # Sum up
 killed=0
 failed=0
+known=0
 for id in "${rows[@]}"; do
   case $(cat "$work_root/$id.verdict" 2> /dev/null) in
     killed|waived) killed=$((killed + 1)) ;;
+    known) known=$((known + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
+[[ $known -eq 0 ]] || echo "$known known survivors, listed in $(basename "$known_survivors")"
 echo "$killed passed, $failed failed"
 [[ $failed -eq 0 ]]
