@@ -90,9 +90,9 @@ is not yet in the suite is marked "not yet written" until it lands.
      - The pick owns the job, and a picked job counts as in flight in every
        stage. A squash removes it and its read returns are dropped (refined
        by case A).
-     - Trap, queue reset, drain and steering change with a descriptor fetch
-       held back by the memory model, proof that no job is lost or
-       duplicated through dispatch (not yet written)
+     - top_squash_older_job, top_trap_desc and top_width_park. The proof
+       that no job is lost or duplicated through dispatch is not yet
+       written
    * - 7
      - A write error on an operation record burst returns about 200 cycles
        after the job's successful completion record was issued and while the
@@ -103,8 +103,9 @@ is not yet in the suite is marked "not yet written" until it lands.
        that record has returned OKAY. A failed completion record goes to the
        queue's trap registers and raises the interrupt. The fault point of a
        write error is its response.
-     - SLVERR on a record burst and on a completion record, proof that no
-       result write happens past a trap point (not yet written)
+     - top_cpl_write_error (SLVERR on a completion record). SLVERR on a
+       record burst waits for traceback, and the proof that no result write
+       happens past a trap point is not yet written
    * - 8
      - Software resumes a queue whose trap record still waits behind an
        earlier job's walk. The re-run job shares the ring slot of the trapped
@@ -113,9 +114,9 @@ is not yet in the suite is marked "not yet written" until it lands.
      - A halting state, with resume, skip and reset accepted only in halted.
        Completion slots follow a per-queue sequence number, so a re-run takes
        a new slot. A queue reset squashes its jobs in flight first.
-     - Resume, skip and reset written in every queue state, including
-       halting with a walk in flight, and the in-order completion proof (not
-       yet written)
+     - top_trap_desc (commands written in idle, running, halting and
+       halted), completion_order. Halting with a walk in flight waits for
+       traceback
    * - 9
      - Job k of a queue walks an 8,000 anti-diagonal traceback while job k+1
        traps at anti-diagonal 5. In ring order its record waits about 4,100
@@ -124,7 +125,7 @@ is not yet in the suite is marked "not yet written" until it lands.
      - A trap record is written into its reserved slot as soon as the trap
        commits. The producer index and the interrupt still advance in order.
      - Trap latency for each cause with an earlier job of the queue still
-       walking (not yet written)
+       walking (not yet written, needs traceback)
    * - 10
      - Software stops reading completions. Without a consumer index the ring
        wraps and completions are lost, and stalling the writer would block the
@@ -141,9 +142,9 @@ is not yet in the suite is marked "not yet written" until it lands.
      - During the drain each new leader picks, validates against the pending
        partition and prefetches. The switch happens when the last forward
        pass and walk read end, and the 64 cycles count from that end.
-     - Return-to-service measurement for every partition change, and cycle
-       counts of unaffected arrays against a run without the change (not yet
-       written)
+     - top_width_park covers the squash-back. The return-to-service
+       measurement and the cycle counts of unaffected arrays are not yet
+       written
    * - 12
      - 1x256 with traceback. Each walk step reads a remote store with about
        3 cycles of latency, so a walk of about 5,000 cycles trails a forward
@@ -153,7 +154,8 @@ is not yet in the suite is marked "not yet written" until it lands.
        cycle from its parity banks, and forwards only the bytes near the
        walk's row. The step loop reads a local window.
      - Chained 256 utilization with traceback on jobs of at least 4,000
-       anti-diagonals, traceback engine walk speed test (not yet written)
+       anti-diagonals, traceback engine walk speed test (not yet written,
+       needs traceback)
    * - 13
      - The PE loop written as sums, then maximum, then differences, then gap
        updates takes about 3 to 5 ns at the slow corner, against 2.083 ns.
@@ -189,8 +191,7 @@ is not yet in the suite is marked "not yet written" until it lands.
      - A squash marks individual jobs by queue and completion sequence
        number. Only read returns of marked jobs are dropped, and the older
        job finishes normally.
-     - Squash of a younger job while the older job of its queue streams (not
-       yet written)
+     - top_squash_older_job
    * - B
      - A completion record write fails. The trap registers and interrupt
        were defined, but not the slot, the parameter set, the later jobs or
@@ -202,8 +203,8 @@ is not yet in the suite is marked "not yet written" until it lands.
        squashed, the producer index stays before the slot and the queue
        halts once the squashes finish. Resume re-runs the job into the same
        slot, skip gives the slot to the next job, reset empties the queue.
-     - SLVERR on a completion record with younger jobs in flight, followed
-       by resume, by skip and by reset (not yet written)
+     - top_cpl_write_error (resume and skip). Reset after the failed record
+       is not yet written
    * - C
      - A publish copies 32 rows over several cycles. A dispatch that names
        the set during the copy acquires a set that is half old and half new,
@@ -212,7 +213,8 @@ is not yet in the suite is marked "not yet written" until it lands.
      - A set is busy from the accepted publish until its last row is
        written. A dispatch naming a busy set waits and then acquires the new
        contents, and a publish during a copy is rejected and counted.
-     - Dispatch and publish in each cycle of a publish copy (not yet written)
+     - top_publish_busy (memory at about 10 cycles), param_set_proof and
+       param_set_bmc
    * - D
      - A descriptor whose band width differs from its group's width traps.
        After a partition change, correct 128-wide jobs of a queue whose home
@@ -222,8 +224,7 @@ is not yet in the suite is marked "not yet written" until it lands.
        returns to its queue unacquired, the queue is marked width-parked and
        is not picked until a partition or steering change gives its group
        that width. Only an illegal width code traps.
-     - Partition change under a queue of 128-wide jobs, then back (not yet
-       written)
+     - top_width_park
    * - E
      - Local mode, a cell with a masked diagonal. Its zero candidate was to
        come from the in-band neighbour's absolute score, which the PE carries
