@@ -46,11 +46,20 @@ Levels
        every partition, with random holds. Every result field and every
        direction byte of every in-band cell up to termination are compared
        with the model.
+   * - Core traps
+     - ``core_trap_random``, ``core_trap_directed``: bad residues at random
+       rows and columns in every mode and width, a trap on anti-diagonal 0
+       and on the last one, a bad residue left unused by an earlier Z-drop,
+       and aborts at random and at set times, against the model's trap
+       anti-diagonal and result fields.
    * - Top level
      - ``top_*``: the block through its ports, with an AXI memory model at
        200 cycles of latency and 80% ready on every channel, out-of-order
        read returns and error hooks. Completion records are compared with
-       the model field by field.
+       the model field by field. The trap tests (``top_trap_desc``,
+       ``top_trap_window``, ``top_read_error``, ``top_cpl_write_error``,
+       ``top_squash_older_job``) also check the queue state, trap registers,
+       FETCH, CPL_PROD, the interrupt and the statistics.
 
 Directed cases
 --------------
@@ -87,6 +96,13 @@ The corner cases of the requirements run in these tests.
      - top_doorbell_race
    * - reset in mid-traffic, then an access in the first cycle after it
      - core_reset_mid, top_reset_mid
+   * - a parameter set published while a job using it dispatches, memory at
+       about 10 cycles
+     - top_publish_busy
+   * - a partition change while jobs wait, with width parking
+     - top_width_park
+   * - a squash of a younger job while the older job streams
+     - top_squash_older_job
 
 Cover points
 ------------
