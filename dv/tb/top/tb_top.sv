@@ -207,6 +207,7 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_trap_tests.svh"
+  `include "tb_top_reg_tests.svh"
 
   initial begin
     int poll_gap;
@@ -243,6 +244,8 @@ module tb_top;
       "top_squash_older_job": test_squash_older_job();
       "top_publish_busy": test_publish_busy();
       "top_width_park": test_width_park();
+      "top_reset_values": test_reset_values();
+      "top_irq_coalesce": test_irq_coalesce();
       default: report.fail({"unknown test ", test_name});
     endcase
 
