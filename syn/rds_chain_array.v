@@ -1,4 +1,4 @@
-// Synthesis wrapper: the chain and one array whose ring closes through the link multiplexers
+// Chain and one array for synthesis
 
 `include "rds_defs.vh"
 `include "rds_core_defs.vh"
