@@ -75,7 +75,15 @@ while IFS=$'\t' read -r file line class operators code; do
   checksum=$(printf '%s:%s' "$file" "$line" | cksum | cut -d ' ' -f 1)
   operator=${choices[$((checksum % ${#choices[@]}))]}
   new_code=$(printf '%s\n' "$code" | awk -f "$here/operators.awk" -v mode=apply -v operator="$operator")
+  row_unit=$unit
+  row_test=$test_name
+  # Take the unit and test of a by-file draw from units.tsv
+  if [[ $unit == by-file ]]; then
+    row_unit=$(awk -F '\t' -v name="$(basename "$file")" '$1 == name { print $2 }' "$here/units.tsv")
+    row_test=$(awk -F '\t' -v name="$(basename "$file")" '$1 == name { print $3 }' "$here/units.tsv")
+    [[ -n $row_unit && -n $row_test ]] || { echo "draw: $file is not in units.tsv" >&2; exit 2; }
+  fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
-    "$id" "$file" "$line" "$code" "$new_code" "$test_name" "$unit" "$class" >> "$table"
+    "$id" "$file" "$line" "$code" "$new_code" "$row_test" "$row_unit" "$class" >> "$table"
   echo "draw: $id $file:$line $class $operator"
 done < "$candidates.drawn"
