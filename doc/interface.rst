@@ -1012,6 +1012,14 @@ four beats to ``CPL_BASE + 64*(s mod 2^RING_SIZE.CPL)``.
      - CELLS
      - useful cells of the job up to LAST_D
    * - 52
+     - 15:0
+     - START_I
+     - start cell row of the alignment (traceback jobs)
+   * - 54
+     - 15:0
+     - START_J
+     - start cell column of the alignment (traceback jobs)
+   * - 56
      - 
      - 
      - reserved, written as 0
@@ -1050,7 +1058,9 @@ from FIRST upward gives the alignment in forward order, from its start cell
 to its end cell. Two adjacent records never have the same OP. Leading gaps
 that the matrix boundary implies are included. The start cell is the end cell
 less the total length of the M and I records in rows and of the M and D
-records in columns. The block writes only the bytes of the records, so the
+records in columns. The completion record gives it as START_I and START_J. A
+trapped job and a score-only job write them as 0, and an empty alignment
+starts at its end cell (0, 0). The block writes only the bytes of the records, so the
 buffer below FIRST is left unchanged. An empty alignment has OP_COUNT 0.
 
 Job flow

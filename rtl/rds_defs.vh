@@ -75,8 +75,14 @@
 `define RDS_ORIGIN_ZERO 3'd5
 
 // Traceback store
-`define RDS_TB_DEPTH 8192
-`define RDS_TB_ADDR_W 13
+// A reduced build for layout defines a smaller depth on the command line.
+`ifndef RDS_TB_DEPTH_LOG2
+`define RDS_TB_DEPTH_LOG2 13
+`endif
+`define RDS_TB_ADDR_W `RDS_TB_DEPTH_LOG2
+`define RDS_TB_DEPTH (1 << `RDS_TB_DEPTH_LOG2)
+`define RDS_TB_WIN 32
+`define RDS_TB_RD_CREDITS 8
 
 // Operation record
 `define RDS_OP_M 4'd0
@@ -125,7 +131,8 @@
 `define RDS_RES_LAST_D_OK 244
 `define RDS_RES_CELLS 276:245
 `define RDS_RES_TAG 292:277
-`define RDS_RES_W 293
+`define RDS_RES_DEPTH 293
+`define RDS_RES_W 294
 
 // Anti-diagonal summary, from a group's reduction to its maximum unit
 `define RDS_ADS_D 15:0
@@ -355,6 +362,8 @@
 `define RDS_CPL_OP_COUNT 351:320
 `define RDS_CPL_FIRST 383:352
 `define RDS_CPL_CELLS 415:384
+`define RDS_CPL_START_I 431:416
+`define RDS_CPL_START_J 447:432
 
 // Operation record run length
 `define RDS_OPREC_LEN_W 28
@@ -387,7 +396,9 @@
 `define RDS_CTX_TAG 151:136
 `define RDS_CTX_CAUSE 155:152
 `define RDS_CTX_HELD 156
-`define RDS_CTX_W 157
+`define RDS_CTX_RAN 157
+`define RDS_CTX_MODE 159:158
+`define RDS_CTX_W 160
 
 // Dispatch answer
 `define RDS_DISP_W 2

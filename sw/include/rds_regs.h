@@ -301,7 +301,9 @@ struct rds_cpl {
   uint32_t op_count;
   uint32_t first_offset;
   uint32_t cells;
-  uint32_t reserved[3];
+  uint16_t start_i;
+  uint16_t start_j;
+  uint32_t reserved[2];
 };
 
 #ifdef __cplusplus
@@ -314,5 +316,6 @@ RDS_STATIC_ASSERT(sizeof(struct rds_desc) == 64, "descriptor is 64 bytes");
 RDS_STATIC_ASSERT(sizeof(struct rds_cpl) == 64, "completion record size");
 RDS_STATIC_ASSERT(offsetof(struct rds_desc, result_base) == 48, "result base");
 RDS_STATIC_ASSERT(offsetof(struct rds_cpl, cells) == 48, "cells");
+RDS_STATIC_ASSERT(offsetof(struct rds_cpl, start_i) == 52, "start cell");
 
 #endif
