@@ -436,8 +436,8 @@ module rds_rdma #(
       .rdata(rob_rdata)
   );
 
-  assign req_ready_o = req_grant;
-  assign rsp_valid_o = out_valid_reg;
+  assign req_ready_o = req_grant & {REQUESTERS{rst_n}};
+  assign rsp_valid_o = out_valid_reg & {REQUESTERS{rst_n}};
   assign rsp_data_o = out_data_reg;
   assign rsp_err_o = out_err_reg;
   assign rsp_last_o = out_last_reg;
@@ -449,7 +449,7 @@ module rds_rdma #(
   assign m_axi_arburst = `RDS_AXI_BURST_INCR;
   assign m_axi_arcache = `RDS_AXI_CACHE;
   assign m_axi_arprot = `RDS_AXI_PROT;
-  assign m_axi_arvalid = arvalid_reg;
+  assign m_axi_arvalid = arvalid_reg && rst_n;
 
   // Every outstanding read has its buffer slot, so returns are never refused
   assign m_axi_rready = rst_n;
