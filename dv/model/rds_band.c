@@ -360,7 +360,11 @@ static int job_traceback(rds_job *job)
             rds_ops_push(&ops, RDS_OP_I, i);
         if (j > 0)
             rds_ops_push(&ops, RDS_OP_D, j);
+        i = 0;
+        j = 0;
     }
+    job->result.start_i = i;
+    job->result.start_j = j;
     job->num_records = rds_ops_finish(&ops, &job->records);
     return job->num_records < 0 ? -1 : 0;
 }

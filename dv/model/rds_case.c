@@ -191,6 +191,10 @@ int rds_case_read(const char *path, rds_case *test, char *error, size_t size)
         } else if (!strcmp(key, "expect_cells")) {
             test->has_cells = 1;
             test->cells = atol(value);
+        } else if (!strcmp(key, "expect_start")) {
+            test->has_start = sscanf(value, "%d,%d", &test->start_i, &test->start_j) == 2;
+            if (!test->has_start)
+                goto bad_value;
         } else if (!strcmp(key, "expect_ops")) {
             test->has_ops = 1;
             snprintf(test->ops, sizeof(test->ops), "%s", value);

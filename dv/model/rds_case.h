@@ -28,6 +28,9 @@ typedef struct {
     long cells;
     int has_ops;
     char ops[256];
+    int has_start;
+    int start_i;
+    int start_j;
 } rds_case;
 
 int rds_case_read(const char *path, rds_case *test, char *error, size_t size);

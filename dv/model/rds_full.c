@@ -195,7 +195,11 @@ static int walk(rds_full *full)
             rds_ops_push(&ops, RDS_OP_I, i);
         if (j > 0)
             rds_ops_push(&ops, RDS_OP_D, j);
+        i = 0;
+        j = 0;
     }
+    full->result.start_i = i;
+    full->result.start_j = j;
     full->num_records = rds_ops_finish(&ops, &full->records);
     return full->num_records < 0 ? -1 : 0;
 }

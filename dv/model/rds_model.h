@@ -106,6 +106,8 @@ typedef struct {
     int last_d;
     uint32_t cells;
     int empty;
+    int start_i;
+    int start_j;
 } rds_result;
 
 typedef struct rds_job rds_job;

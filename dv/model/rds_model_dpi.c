@@ -149,6 +149,8 @@ CORE_FIELD(last_d_ok, last_d_ok)
 CORE_FIELD(last_d, last_d)
 CORE_FIELD(cells, cells)
 CORE_FIELD(empty, empty)
+CORE_FIELD(start_i, start_i)
+CORE_FIELD(start_j, start_j)
 
 /* Band and cells */
 int rds_dpi_core_diags(void)

@@ -44,6 +44,8 @@ int rds_dpi_core_last_d_ok(void);
 int rds_dpi_core_last_d(void);
 int rds_dpi_core_cells(void);
 int rds_dpi_core_empty(void);
+int rds_dpi_core_start_i(void);
+int rds_dpi_core_start_j(void);
 
 /* Core band and cells */
 int rds_dpi_core_diags(void);

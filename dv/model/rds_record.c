@@ -559,6 +559,10 @@ int rds_run_desc(rds_system *system, const uint8_t *desc, int descriptor_error,
             put_le(outcome->completion, CPL_OP_COUNT, 4, (uint64_t)count);
             put_le(outcome->completion, CPL_FIRST, 4, first);
         }
+        if (outcome->cause == RDS_CAUSE_NONE) {
+            put_le(outcome->completion, CPL_START_I, 2, (uint64_t)r->start_i);
+            put_le(outcome->completion, CPL_START_J, 2, (uint64_t)r->start_j);
+        }
         return 0;
     }
 

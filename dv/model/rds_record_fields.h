@@ -39,6 +39,8 @@
 #define CPL_OP_COUNT 40
 #define CPL_FIRST 44
 #define CPL_CELLS 48
+#define CPL_START_I 52
+#define CPL_START_J 54
 
 #define STATUS_TRAPPED 0x010
 #define STATUS_ZDROP 0x020

@@ -62,6 +62,8 @@ int rds_regs_agree(char *message, size_t size)
     SAME(offsetof(struct rds_cpl, op_count), CPL_OP_COUNT);
     SAME(offsetof(struct rds_cpl, first_offset), CPL_FIRST);
     SAME(offsetof(struct rds_cpl, cells), CPL_CELLS);
+    SAME(offsetof(struct rds_cpl, start_i), CPL_START_I);
+    SAME(offsetof(struct rds_cpl, start_j), CPL_START_J);
     SAME(1u << RDS_CPL_TRAPPED_SHIFT, STATUS_TRAPPED);
     SAME(1u << RDS_CPL_ZDROP_SHIFT, STATUS_ZDROP);
     SAME(1u << RDS_CPL_LAST_OK_SHIFT, STATUS_LAST_OK);

@@ -58,6 +58,25 @@ static void fail_job(const char *label, const char *what)
         printf("  FAIL %s: %s\n", label, what);
 }
 
+/* Start cell from the end cell and the record totals */
+static void start_of_records(const rds_job *job, int *start_i, int *start_j)
+{
+    const rds_result *r = rds_job_result(job);
+    int k;
+
+    *start_i = r->end_i;
+    *start_j = r->end_j;
+    for (k = 0; k < rds_job_num_records(job); k++) {
+        uint32_t record = rds_job_record(job, k);
+        int length = (int)(record >> 4);
+
+        if ((record & 15) != RDS_OP_D)
+            *start_i -= length;
+        if ((record & 15) != RDS_OP_I)
+            *start_j -= length;
+    }
+}
+
 static int same_result(const rds_result *a, const rds_result *b)
 {
     return a->score == b->score && a->end_i == b->end_i && a->end_j == b->end_j &&
@@ -136,6 +155,42 @@ static int cells_equal(const rds_job *job, const rds_full *full, int m, int n)
     return 1;
 }
 
+/* Start cell rules of a completed traceback job */
+static int check_start(const char *label, const rds_job_params *params, const rds_job *job)
+{
+    const rds_result *r = rds_job_result(job);
+    char text[160];
+    int32_t h;
+    int i;
+    int j;
+
+    start_of_records(job, &i, &j);
+    if (r->start_i != i || r->start_j != j) {
+        snprintf(text, sizeof(text), "start (%d,%d), records give (%d,%d)", r->start_i,
+                 r->start_j, i, j);
+        fail_job(label, text);
+        return 0;
+    }
+    if (r->start_i < 0 || r->start_j < 0 || r->start_i > r->end_i || r->start_j > r->end_j) {
+        fail_job(label, "start cell outside the alignment");
+        return 0;
+    }
+    if (params->mode != RDS_MODE_LOCAL && (r->start_i != 0 || r->start_j != 0)) {
+        snprintf(text, sizeof(text), "start (%d,%d) in a mode with leading gaps",
+                 r->start_i, r->start_j);
+        fail_job(label, text);
+        return 0;
+    }
+    if (params->mode == RDS_MODE_LOCAL && rds_job_h(job, r->start_i, r->start_j, &h) == 0 &&
+        h != 0) {
+        snprintf(text, sizeof(text), "local start (%d,%d) has H %d", r->start_i, r->start_j,
+                 (int)h);
+        fail_job(label, text);
+        return 0;
+    }
+    return 1;
+}
+
 /* Check one job against the full DP; compare is all, path, bound or none */
 static int check_job(const char *label, const rds_job_params *params,
                      const char *compare, rds_job **out)
@@ -200,6 +255,8 @@ static int check_job(const char *label, const rds_job_params *params,
             }
             free(records);
         }
+        if (!check_start(label, params, job))
+            ok = 0;
     }
 
     if (!strcmp(compare, "none")) {
@@ -222,7 +279,9 @@ static int check_job(const char *label, const rds_job_params *params,
         covered_jobs++;
         if (!same_result(band, reference) ||
             !cells_equal(job, full, params->query_len, params->target_len) ||
-            (params->traceback && !records_equal(job, full))) {
+            (params->traceback && !records_equal(job, full)) ||
+            (params->traceback && !band->empty &&
+             (band->start_i != reference->start_i || band->start_j != reference->start_j))) {
             describe(text, sizeof(text), band);
             describe(other, sizeof(other), reference);
             snprintf(text + strlen(text), sizeof(text) - strlen(text),
@@ -433,6 +492,12 @@ static int check_case(const char *path)
         fail_job(test.name, text);
         ok = 0;
     }
+    if (test.has_start && (r->start_i != test.start_i || r->start_j != test.start_j)) {
+        snprintf(text, sizeof(text), "start (%d,%d), expected (%d,%d)", r->start_i,
+                 r->start_j, test.start_i, test.start_j);
+        fail_job(test.name, text);
+        ok = 0;
+    }
     if (test.has_ops) {
         char ops[4096];
         uint32_t records[256];
@@ -478,7 +543,8 @@ static void run_cases(const char *folder)
     while ((entry = readdir(dir)) != NULL && count < 512) {
         size_t length = strlen(entry->d_name);
 
-        if (strncmp(entry->d_name, "model_", 6) != 0 || length < 4 ||
+        if ((strncmp(entry->d_name, "model_", 6) != 0 &&
+             strncmp(entry->d_name, "tbeng_", 6) != 0) || length < 4 ||
             strcmp(entry->d_name + length - 4, ".txt") != 0)
             continue;
         names[count] = (char *)malloc(strlen(folder) + length + 2);
@@ -487,7 +553,7 @@ static void run_cases(const char *folder)
     }
     closedir(dir);
     if (count == 0) {
-        fail_job(folder, "no model_*.txt cases");
+        fail_job(folder, "no model_*.txt or tbeng_*.txt cases");
         failed++;
     }
     qsort(names, (size_t)count, sizeof(char *), compare_names);

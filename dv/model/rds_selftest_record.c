@@ -238,7 +238,18 @@ static void check_result(const char *name, const uint8_t *cpl, const rds_result 
     check(name, get_le(cpl, 48, 4) == r->cells, "useful cells");
     check(name, get_le(cpl, 2, 2) == (uint64_t)f->tag, "tag");
     check(name, ((get_le(cpl, 0, 2) >> 10) & 1) == (uint64_t)f->traceback, "TB bit");
-    check(name, get_le(cpl, 52, 4) == 0 && get_le(cpl, 56, 8) == 0, "reserved bytes");
+    check(name, get_le(cpl, 56, 8) == 0, "reserved bytes");
+
+    /* Only a completed traceback job has a start cell */
+    if (f->traceback && !(get_le(cpl, 0, 2) & 0x10)) {
+        snprintf(text, sizeof(text), "start (%d,%d), core (%d,%d)", (int)get_le(cpl, 52, 2),
+                 (int)get_le(cpl, 54, 2), r->start_i, r->start_j);
+        check(name, get_le(cpl, 52, 2) == (uint64_t)r->start_i &&
+                        get_le(cpl, 54, 2) == (uint64_t)r->start_j,
+              text);
+    } else {
+        check(name, get_le(cpl, 52, 4) == 0, "start cell of a trapped or score-only job");
+    }
 }
 
 static void report(const char *name, long before)
@@ -675,6 +686,57 @@ static void test_tb_depth(rds_system *system)
     report(name, before);
 }
 
+/* Start cell of a local job in the middle, and of the empty alignment */
+static void test_start_cell(rds_system *system)
+{
+    const char *name = "record_start_local_middle";
+    desc_fields f;
+    rds_outcome out;
+    rds_job *job;
+    long before = record_failed;
+    int k;
+
+    default_fields(&f, 60, 200);
+    f.mode = RDS_MODE_LOCAL;
+    f.band = 1;
+    fill_symbols(target_symbols, 200, 0, 91);
+    for (k = 0; k < 60; k++)
+        query_symbols[k] = target_symbols[k + 90];
+    query_symbols[0] ^= 1;
+    query_symbols[1] ^= 2;
+    prepare(system, &f);
+    rds_outcome_init(&out);
+    check(name, run(system, &f, 0, &out) == 0 && out.cause == RDS_CAUSE_NONE, "run");
+    job = direct_job(system, &f, -1, 0);
+    if (job) {
+        const rds_result *r = rds_job_result(job);
+
+        check_result(name, out.completion, r, &f);
+        check(name, r->start_i > 0 && r->start_j > 0, "local start not in the middle");
+        check(name, r->end_i - r->start_i == r->end_j - r->start_j, "ungapped match not found");
+    }
+    rds_outcome_free(&out);
+    rds_job_free(job);
+    report(name, before);
+
+    name = "record_start_empty_alignment";
+    before = record_failed;
+    default_fields(&f, 40, 40);
+    for (k = 0; k < 40; k++) {
+        query_symbols[k] = 0;
+        target_symbols[k] = 3;
+    }
+    prepare(system, &f);
+    check(name, run(system, &f, 0, &out) == 0 && out.cause == RDS_CAUSE_NONE, "run");
+    check(name, get_le(out.completion, 16, 4) == 0, "end cell not (0, 0)");
+    check(name, get_le(out.completion, 40, 8) == 0, "OP_COUNT and FIRST");
+    check(name, get_le(out.completion, 52, 4) == 0, "start cell");
+    check(name, (get_le(out.completion, 0, 2) & 0x45F) == 0x440, "status");
+    check(name, out.record_count == 0, "records placed");
+    rds_outcome_free(&out);
+    report(name, before);
+}
+
 static void test_result_overflow(rds_system *system)
 {
     const char *name = "record_result_overflow";
@@ -762,6 +824,7 @@ int rds_record_selftest(long *passed, long *failed)
     test_window(system);
     test_read_error(system);
     test_tb_depth(system);
+    test_start_cell(system);
     test_result_overflow(system);
     test_write_error(system);
 
