@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/rds_ram_sp.v
+rtl/rds_ram_1r1w.v
+rtl/rds_tbstore.v
+rtl/rds_tballoc.v
+rtl/rds_tbwalk.v
+rtl/rds_tbpack.v
+rtl/rds_tbeng.v
+rtl/rds_tb.v
