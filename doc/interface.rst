@@ -1108,6 +1108,15 @@ parameter set acquired. A job that passes validation holds that one set, and
 runs on that one group, until it completes. The next job of a group starts
 at the earliest in the cycle after the current job's forward pass ends.
 
+A forward pass that ends before the job's last anti-diagonal, on Z-drop, a
+trap or a squash, takes none of the job's remaining residues, which are
+dropped. After a Z-drop or a trap, the group computes anti-diagonal 0 of its
+next job at most 21 cycles after the anti-diagonal on which the job ended.
+The cycles are counted between the direction bytes of the two anti-diagonals
+at the output of the alignment core, with the next job dispatched and its
+first residues waiting, and with the ended job's result taken as soon as the
+core presents it.
+
 Completion
 ~~~~~~~~~~
 

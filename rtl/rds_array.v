@@ -4,18 +4,20 @@
 `include "rds_core_defs.vh"
 
 module rds_array (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [            1:0] band_i,
-    input  wire [            1:0] position_i,
-    input  wire [ `RDS_CMD_W-1:0] cmd_i,
-    input  wire [`RDS_RING_W-1:0] ring_i,
-    output wire [`RDS_RING_W-1:0] ring_o,
-    output wire [`RDS_EDGE_W-1:0] edge_o,
-    output wire [ `RDS_PRT_W-1:0] part_o,
-    output wire                   dir_valid_o,
-    output wire [`RDS_DIAG_W-1:0] dir_d_o,
-    output wire [          511:0] dir_bytes_o
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [               1:0] band_i,
+    input  wire [               1:0] position_i,
+    input  wire [    `RDS_CMD_W-1:0] cmd_i,
+    input  wire [   `RDS_RING_W-1:0] ring_i,
+    output wire [   `RDS_RING_W-1:0] ring_o,
+    output wire [   `RDS_EDGE_W-1:0] edge_o,
+    output wire [    `RDS_PRT_W-1:0] part_o,
+    output wire                      dir_valid_o,
+    output wire [   `RDS_DIAG_W-1:0] dir_d_o,
+    output wire [             511:0] dir_bytes_o,
+    output wire                      dir_we_o,
+    output wire [`RDS_TB_ADDR_W-1:0] dir_addr_o
 );
 
   localparam integer PES = `RDS_ARRAY_PES;
@@ -23,6 +25,7 @@ module rds_array (
   localparam integer BW = `RDS_BOUND_W;
   localparam integer SW = `RDS_SCORE_W;
   localparam integer DW = `RDS_DIR_W;
+  localparam integer AW = `RDS_TB_ADDR_W;
   localparam integer L1 = PES / 4;
   localparam integer L2 = PES / 16;
 
@@ -66,17 +69,22 @@ module rds_array (
   reg signed [SW-1:0] b_bnd_score_reg;
   reg [`RDS_PROF_ROW_W-1:0] b_prow_reg;
   reg [`RDS_SYM_W-1:0] b_tsym_reg;
+  reg b_tbw_reg;
+  reg [AW-1:0] b_tba_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
       b_real_reg  <= 1'b0;
       b_red_reg   <= {`RDS_RED_W{1'b0}};
+      b_tbw_reg   <= 1'b0;
     end else begin
       b_valid_reg <= cmd_valid_reg;
       b_real_reg  <= cmd_valid_reg && cmd_reg[`RDS_CMD_REAL];
       b_red_reg   <= cmd_reg[`RDS_CMD_RED];
+      b_tbw_reg   <= cmd_valid_reg && cmd_reg[`RDS_CMD_TBW];
     end
     b_d_reg <= cmd_reg[`RDS_CMD_D];
+    b_tba_reg <= cmd_reg[`RDS_CMD_TBA];
     b_mode_reg <= cmd_reg[`RDS_CMD_MODE];
     b_q1_reg <= cmd_reg[`RDS_CMD_Q1];
     b_e1_reg <= cmd_reg[`RDS_CMD_E1];
@@ -93,17 +101,22 @@ module rds_array (
   reg c_real_reg;
   reg [`RDS_DIAG_W-1:0] c_d_reg;
   reg [`RDS_RED_W-1:0] c_red_reg;
+  reg c_tbw_reg;
+  reg [AW-1:0] c_tba_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg <= 1'b0;
       c_real_reg  <= 1'b0;
       c_red_reg   <= {`RDS_RED_W{1'b0}};
+      c_tbw_reg   <= 1'b0;
     end else begin
       c_valid_reg <= b_valid_reg;
       c_real_reg  <= b_real_reg;
       c_red_reg   <= b_red_reg;
+      c_tbw_reg   <= b_tbw_reg && b_real_reg;
     end
-    c_d_reg <= b_d_reg;
+    c_d_reg   <= b_d_reg;
+    c_tba_reg <= b_tba_reg;
   end
 
   wire c_sample = c_valid_reg && c_red_reg[`RDS_RED_REAL];
@@ -235,6 +248,8 @@ module rds_array (
   assign ring_o = ring[PES];
   assign dir_valid_o = c_valid_reg && c_real_reg;
   assign dir_d_o = c_d_reg;
+  assign dir_we_o = c_tbw_reg;
+  assign dir_addr_o = c_tba_reg;
 
   // Pick the edge, last-row and last-column cells
   reg top_v;

@@ -21,16 +21,26 @@ module rds_core (
     input  wire [     `RDS_NUM_ARRAYS*`RDS_SYM_W-1:0] t_sym_i,
     input  wire [                `RDS_NUM_ARRAYS-1:0] t_bad_i,
     input  wire [                `RDS_NUM_ARRAYS-1:0] abort_i,
+    output wire [                `RDS_NUM_ARRAYS-1:0] flush_o,
     output wire [                `RDS_NUM_ARRAYS-1:0] res_valid_o,
     input  wire [                `RDS_NUM_ARRAYS-1:0] res_ready_i,
     output wire [     `RDS_NUM_ARRAYS*`RDS_RES_W-1:0] res_o,
     output wire [                `RDS_NUM_ARRAYS-1:0] dir_valid_o,
     output wire [    `RDS_NUM_ARRAYS*`RDS_DIAG_W-1:0] dir_d_o,
-    output wire [            `RDS_NUM_ARRAYS*512-1:0] dir_bytes_o
+    output wire [            `RDS_NUM_ARRAYS*512-1:0] dir_bytes_o,
+    output wire [                `RDS_NUM_ARRAYS-1:0] dir_we_o,
+    output wire [ `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] dir_addr_o,
+    output wire [                `RDS_NUM_ARRAYS-1:0] tbj_start_o,
+    input  wire [                `RDS_NUM_ARRAYS-1:0] tbj_dir_i,
+    input  wire [                `RDS_NUM_ARRAYS-1:0] tbj_block_i,
+    output wire [                `RDS_NUM_ARRAYS-1:0] tbw_req_o,
+    output wire [    `RDS_NUM_ARRAYS*`RDS_DIAG_W-1:0] tbw_d_o,
+    input  wire [                `RDS_NUM_ARRAYS-1:0] tbw_hold_i
 );
 
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer RW = `RDS_RING_W;
+  localparam integer AW = `RDS_TB_ADDR_W;
 
   wire [ARRAYS-1:0] lead;
   wire [ARRAYS-1:0] ads_valid;
@@ -72,6 +82,13 @@ module rds_core (
       .t_sym_i         (t_sym_i),
       .t_bad_i         (t_bad_i),
       .abort_i         (abort_i),
+      .flush_o         (flush_o),
+      .tbj_start_o     (tbj_start_o),
+      .tbj_dir_i       (tbj_dir_i),
+      .tbj_block_i     (tbj_block_i),
+      .tbw_req_o       (tbw_req_o),
+      .tbw_d_o         (tbw_d_o),
+      .tbw_hold_i      (tbw_hold_i),
       .ads_valid_o     (ads_valid),
       .ads_o           (ads),
       .job_start_o     (job_start),
@@ -103,7 +120,9 @@ module rds_core (
           .part_o     (array_part[a*`RDS_PRT_W+:`RDS_PRT_W]),
           .dir_valid_o(dir_valid_o[a]),
           .dir_d_o    (dir_d_o[a*`RDS_DIAG_W+:`RDS_DIAG_W]),
-          .dir_bytes_o(dir_bytes_o[a*512+:512])
+          .dir_bytes_o(dir_bytes_o[a*512+:512]),
+          .dir_we_o   (dir_we_o[a]),
+          .dir_addr_o (dir_addr_o[a*AW+:AW])
       );
 
       // Commit point and termination detail are for the trap unit

@@ -55,7 +55,9 @@
 `define RDS_CMD_INJ_POS 366:359
 `define RDS_CMD_TSYM 371:367
 `define RDS_CMD_RED 442:372
-`define RDS_CMD_W 443
+`define RDS_CMD_TBW 443
+`define RDS_CMD_TBA (443 + `RDS_TB_ADDR_W):444
+`define RDS_CMD_W (444 + `RDS_TB_ADDR_W)
 
 // Array partial reduction
 `define RDS_PRT_VALID 0

@@ -53,11 +53,9 @@ module rds_feeder_stream #(
   localparam COUNT_W = 6;
   localparam BUF_W = `RDS_AXI_DATA_W + 1;
   localparam TAGS = 8;
-  localparam TAG_PTR_W = 3;
   localparam TAG_COUNT_W = 4;
   localparam [COUNT_W-1:0] HALF_BEATS = 6'd32;
   localparam [BEATS_W-1:0] CHUNK_BEATS = 11'd16;
-  localparam [TAG_COUNT_W-1:0] TAGS_FULL = TAGS;
 
   integer s;
 
@@ -100,14 +98,10 @@ module rds_feeder_stream #(
   reg [BEAT_ADDR_W-1:0] req_beat_next;
   reg [4:0] req_beats_reg;
   reg [4:0] req_beats_next;
-  reg [TAGS-1:0] tag_reg;
-  reg [TAGS-1:0] tag_next;
-  reg [TAG_PTR_W-1:0] tag_head_reg;
-  reg [TAG_PTR_W-1:0] tag_head_next;
-  reg [TAG_PTR_W-1:0] tag_tail_reg;
-  reg [TAG_PTR_W-1:0] tag_tail_next;
-  reg [TAG_COUNT_W-1:0] tag_count_reg;
-  reg [TAG_COUNT_W-1:0] tag_count_next;
+  wire tag_full;
+  wire tag_slot;
+  wire unused_tag_valid;
+  wire [3:0] unused_tag_count;
 
   // Unpacker
   reg unpack_slot_reg;
@@ -133,6 +127,15 @@ module rds_feeder_stream #(
   reg [SLOTS-1:0] skip_reg;
   reg [SLOTS-1:0] skip_next;
 
+  // Requests of each slot on the bus, and how many of them belong to a
+  // dropped job. A slot's returns come back in request order, so those of a
+  // dropped job are the first ones and are thrown away, and the slot can take
+  // a new job at once.
+  reg [SLOTS*TAG_COUNT_W-1:0] out_reg;
+  reg [SLOTS*TAG_COUNT_W-1:0] out_next;
+  reg [SLOTS*TAG_COUNT_W-1:0] stale_reg;
+  reg [SLOTS*TAG_COUNT_W-1:0] stale_next;
+
   // Buffer ports
   reg buf_we;
   reg [PTR_W:0] buf_waddr;
@@ -148,6 +151,8 @@ module rds_feeder_stream #(
   reg req_load;
   reg req_slot;
   reg write_slot;
+  reg rsp_keep;
+  reg rsp_end;
   reg [BEAT_ADDR_W-1:0] slot_addr;
   reg [LOW_W-1:0] slot_low;
   reg [BEATS_W-1:0] slot_left;
@@ -187,10 +192,6 @@ module rds_feeder_stream #(
     req_valid_next = req_valid_reg;
     req_beat_next = req_beat_reg;
     req_beats_next = req_beats_reg;
-    tag_next = tag_reg;
-    tag_head_next = tag_head_reg;
-    tag_tail_next = tag_tail_reg;
-    tag_count_next = tag_count_reg;
     unpack_slot_next = unpack_slot_reg;
     active_next = active_reg;
     produced_next = produced_reg;
@@ -201,6 +202,8 @@ module rds_feeder_stream #(
     beat_next = beat_reg;
     read_pending_next = 1'b0;
     skip_next = skip_reg;
+    out_next = out_reg;
+    stale_next = stale_reg;
     buf_we = 1'b0;
     buf_waddr = {(PTR_W + 1) {1'b0}};
     buf_re = 1'b0;
@@ -265,7 +268,7 @@ module rds_feeder_stream #(
     if (req_valid_reg && req_ready_i) begin
       req_valid_next = 1'b0;
     end
-    if ((!req_valid_reg || req_ready_i) && tag_count_reg != TAGS_FULL) begin
+    if ((!req_valid_reg || req_ready_i) && !tag_full) begin
       if (can_request[unpack_slot_reg]) begin
         req_load = 1'b1;
         req_slot = unpack_slot_reg;
@@ -281,27 +284,38 @@ module rds_feeder_stream #(
       req_beat_next = slot_addr;
       req_beats_next = chunk_slot[4:0];
       req_left_next[req_slot*BEATS_W+:BEATS_W] = req_left_reg[req_slot*BEATS_W+:BEATS_W] - chunk_slot;
-      tag_next[tag_tail_reg] = req_slot;
-      tag_tail_next = tag_tail_reg + 3'd1;
     end
 
     // Write each returned beat into the half of its slot
-    write_slot = tag_reg[tag_head_reg];
-    if (rsp_valid_i) begin
+    write_slot = tag_slot;
+    rsp_keep = rsp_valid_i && stale_reg[write_slot*TAG_COUNT_W+:TAG_COUNT_W] == {TAG_COUNT_W{1'b0}};
+    rsp_end = rsp_valid_i && rsp_last_i;
+    if (rsp_keep) begin
       slot_ptr = wptr_reg[write_slot*PTR_W+:PTR_W];
       buf_we = 1'b1;
       buf_waddr = {write_slot, slot_ptr};
       wptr_next[write_slot*PTR_W+:PTR_W] = slot_ptr + 5'd1;
-      if (rsp_last_i) begin
-        tag_head_next = tag_head_reg + 3'd1;
+    end
+
+    // Count the requests on the bus
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (req_load && req_slot == s[0]) begin
+        out_next[s*TAG_COUNT_W+:TAG_COUNT_W] = out_next[s*TAG_COUNT_W+:TAG_COUNT_W] + 4'd1;
+      end
+      if (rsp_end && write_slot == s[0]) begin
+        out_next[s*TAG_COUNT_W+:TAG_COUNT_W] = out_next[s*TAG_COUNT_W+:TAG_COUNT_W] - 4'd1;
+        if (!rsp_keep) begin
+          stale_next[s*TAG_COUNT_W+:TAG_COUNT_W] = stale_reg[s*TAG_COUNT_W+:TAG_COUNT_W] - 4'd1;
+        end
       end
     end
-    tag_count_next = tag_count_reg + {3'd0, req_load} - {3'd0, rsp_valid_i && rsp_last_i};
 
     // Drop a job: no more requests, and the unpacker passes its slot over
-    // Beats already requested still land in the slot's half, so the slot is
-    // reported idle only once they are all back.
+    // Every request of the slot still on the bus is then stale.
     for (s = 0; s < SLOTS; s = s + 1) begin
+      if (cut_i[s]) begin
+        stale_next[s*TAG_COUNT_W+:TAG_COUNT_W] = out_next[s*TAG_COUNT_W+:TAG_COUNT_W];
+      end
       if (cut_i[s] && loaded_reg[s]) begin
         loaded_next[s] = 1'b0;
         req_left_next[s*BEATS_W+:BEATS_W] = {BEATS_W{1'b0}};
@@ -396,7 +410,7 @@ module rds_feeder_stream #(
         slot_held  = slot_held - 6'd1;
         slot_count = slot_count - 6'd1;
       end
-      if (rsp_valid_i && write_slot == s[0]) begin
+      if (rsp_keep && write_slot == s[0]) begin
         slot_count = slot_count + 6'd1;
       end
       held_next[s*COUNT_W+:COUNT_W]  = slot_held;
@@ -427,10 +441,6 @@ module rds_feeder_stream #(
       len_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
       req_valid_reg <= 1'b0;
       req_beats_reg <= 5'd0;
-      tag_reg <= {TAGS{1'b0}};
-      tag_head_reg <= {TAG_PTR_W{1'b0}};
-      tag_tail_reg <= {TAG_PTR_W{1'b0}};
-      tag_count_reg <= {TAG_COUNT_W{1'b0}};
       unpack_slot_reg <= 1'b0;
       active_reg <= 1'b0;
       produced_reg <= {`RDS_COORD_W{1'b0}};
@@ -440,6 +450,8 @@ module rds_feeder_stream #(
       beat_valid_reg <= 1'b0;
       read_pending_reg <= 1'b0;
       skip_reg <= {SLOTS{1'b0}};
+      out_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
+      stale_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
     end else begin
       loaded_reg <= loaded_next;
       settle_reg <= settle_next;
@@ -456,10 +468,6 @@ module rds_feeder_stream #(
       len_reg <= len_next;
       req_valid_reg <= req_valid_next;
       req_beats_reg <= req_beats_next;
-      tag_reg <= tag_next;
-      tag_head_reg <= tag_head_next;
-      tag_tail_reg <= tag_tail_next;
-      tag_count_reg <= tag_count_next;
       unpack_slot_reg <= unpack_slot_next;
       active_reg <= active_next;
       produced_reg <= produced_next;
@@ -469,6 +477,8 @@ module rds_feeder_stream #(
       beat_valid_reg <= beat_valid_next;
       read_pending_reg <= read_pending_next;
       skip_reg <= skip_next;
+      out_reg <= out_next;
+      stale_reg <= stale_next;
     end
   end
 
@@ -479,6 +489,23 @@ module rds_feeder_stream #(
     req_beat_reg <= req_beat_next;
     beat_reg <= beat_next;
   end
+
+  // Slot of each request on the bus, in request order
+  rds_fifo #(
+      .WIDTH(1),
+      .DEPTH(TAGS)
+  ) u_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (req_load),
+      .push_data_i(req_slot),
+      .pop_i      (rsp_end),
+      .valid_o    (unused_tag_valid),
+      .head_o     (tag_slot),
+      .full_o     (tag_full),
+      .count_o    (unused_tag_count),
+      .drop_i     (2'b00)
+  );
 
   // Stream buffer, one half of 32 beats a slot
   rds_ram_1r1w #(
@@ -506,13 +533,7 @@ module rds_feeder_stream #(
   assign done_o = done;
   assign done_slot_o = unpack_slot_reg;
 
-  // A slot is idle once nothing of its job is loaded, waiting or on the bus
-  genvar g;
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_idle
-      assign idle_o[g] = !loaded_reg[g] && !skip_reg[g] &&
-          (held_reg[g*COUNT_W+:COUNT_W] == avail_reg[g*COUNT_W+:COUNT_W]);
-    end
-  endgenerate
+  // A slot is idle once nothing of its job is loaded or waiting
+  assign idle_o = ~loaded_reg & ~skip_reg;
 
 endmodule

@@ -43,6 +43,7 @@ module rds_maxz (
 
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [DIAG_W-1:0] DIAG_ONE = 1;
+  localparam [DIAG_W-1:0] TB_DEPTH = `RDS_TB_DEPTH;
 
   // Job fields
   wire [COORD_W-1:0] job_m_len = job_i[`RDS_JOB_M_LEN];
@@ -53,8 +54,7 @@ module rds_maxz (
     job_i[`RDS_JOB_BAND],
     job_i[`RDS_JOB_Q1],
     job_i[`RDS_JOB_E1],
-    job_i[`RDS_JOB_Q2],
-    job_i[`RDS_JOB_TB_EN]
+    job_i[`RDS_JOB_Q2]
   };
 
   // Job slot state
@@ -69,6 +69,7 @@ module rds_maxz (
   reg [PARAM_W-1:0] slot_bonus_reg[0:SLOT_COUNT-1];
   reg [PARAM_W-1:0] slot_tag_reg[0:SLOT_COUNT-1];
   reg slot_epoch_reg[0:SLOT_COUNT-1];
+  reg slot_tb_reg[0:SLOT_COUNT-1];
   reg [SLOT_COUNT-1:0] slot_abort_reg;
 
   // Front state
@@ -168,6 +169,7 @@ module rds_maxz (
   reg [COORD_W-1:0] fin_n_len_reg;
   reg [1:0] fin_mode_reg;
   reg [PARAM_W-1:0] fin_tag_reg;
+  reg fin_depth_reg;
 
   // Result
   reg res_valid_reg;
@@ -190,6 +192,7 @@ module rds_maxz (
       slot_bonus_reg[write_slot]  <= job_i[`RDS_JOB_BONUS];
       slot_tag_reg[write_slot]    <= job_i[`RDS_JOB_TAG];
       slot_epoch_reg[write_slot]  <= ~epoch_reg;
+      slot_tb_reg[write_slot]     <= job_i[`RDS_JOB_TB_EN];
     end
   end
 
@@ -422,6 +425,10 @@ module rds_maxz (
   wire end_last_ok = !(s5_trap && activate);
   wire [DIAG_W-1:0] end_d = !s5_trap ? s5_d : (activate ? {DIAG_W{1'b0}} : s5_d - DIAG_ONE);
 
+  // A trap on the first anti-diagonal past the traceback store is the depth
+  // cause, whatever residue trap falls on it too
+  wire depth_end = s5_trap && (s5_d == TB_DEPTH) && slot_tb_reg[s5_slot];
+
   // Update the global maximum
   wire signed [SCORE_W-1:0] gmax_base = activate ? {SCORE_W{1'b0}} : gmax_reg;
   wire [COORD_W-1:0] gmax_i_base = activate ? {COORD_W{1'b0}} : gmax_i_reg;
@@ -556,6 +563,7 @@ module rds_maxz (
       fin_n_len_reg     <= slot_n_len_reg[s5_slot];
       fin_mode_reg      <= slot_mode_reg[s5_slot];
       fin_tag_reg       <= slot_tag_reg[s5_slot];
+      fin_depth_reg     <= depth_end;
     end
   end
 
@@ -598,6 +606,7 @@ module rds_maxz (
     res_next[`RDS_RES_LAST_D_OK] = fin_last_ok_reg;
     res_next[`RDS_RES_CELLS]     = fin_cells_reg;
     res_next[`RDS_RES_TAG]       = fin_tag_reg;
+    res_next[`RDS_RES_DEPTH]     = fin_depth_reg;
   end
 
   // Present the result

@@ -55,18 +55,19 @@ module rds_qmgr (
     input  wire [      `RDS_NUM_ARRAYS*`RDS_DISP_W-1:0] disp_status_i,
     input  wire [     `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] disp_cause_i,
     input  wire [                `RDS_NUM_ARRAYS*2-1:0] disp_band_i,
-    // Job starts and trap commits of the group leaders
+    // Job starts of the group leaders, trap commits of their feeders (0 to 3)
+    // and traceback engines (4 to 7)
     input  wire [                  `RDS_NUM_ARRAYS-1:0] start_valid_i,
     input  wire [     `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] start_queue_i,
     input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] start_seq_i,
-    input  wire [                  `RDS_NUM_ARRAYS-1:0] commit_valid_i,
-    input  wire [     `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] commit_queue_i,
-    input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] commit_seq_i,
-    input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] commit_index_i,
-    input  wire [     `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] commit_cause_i,
-    input  wire [                  `RDS_NUM_ARRAYS-1:0] commit_last_ok_i,
-    input  wire [      `RDS_NUM_ARRAYS*`RDS_DIAG_W-1:0] commit_last_d_i,
-    input  wire [     `RDS_NUM_ARRAYS*`RDS_SCORE_W-1:0] commit_score_i,
+    input  wire [                `RDS_NUM_ARRAYS*2-1:0] commit_valid_i,
+    input  wire [   `RDS_NUM_ARRAYS*2*`RDS_QUEUE_W-1:0] commit_queue_i,
+    input  wire [     `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_seq_i,
+    input  wire [     `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_index_i,
+    input  wire [   `RDS_NUM_ARRAYS*2*`RDS_CAUSE_W-1:0] commit_cause_i,
+    input  wire [                `RDS_NUM_ARRAYS*2-1:0] commit_last_ok_i,
+    input  wire [    `RDS_NUM_ARRAYS*2*`RDS_DIAG_W-1:0] commit_last_d_i,
+    input  wire [   `RDS_NUM_ARRAYS*2*`RDS_SCORE_W-1:0] commit_score_i,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] waiting_i,
     // Completions
     input  wire                                         done_valid_i,
@@ -81,6 +82,7 @@ module rds_qmgr (
     input  wire [                       `RDS_IDX_W-1:0] done_index_i,
     output wire [     `RDS_NUM_QUEUES*`RDS_QBASE_W-1:0] cpl_base_o,
     output wire [`RDS_NUM_QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size_o,
+    output wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] cpl_prod_o,
     output wire [                  `RDS_NUM_QUEUES-1:0] squash_o,
     output wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_o,
     // Partition and statistics
@@ -94,6 +96,7 @@ module rds_qmgr (
 
   localparam integer QUEUES = `RDS_NUM_QUEUES;
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
+  localparam integer COMMITS = 2 * `RDS_NUM_ARRAYS;
   localparam integer IDX_W = `RDS_IDX_W;
   localparam integer BASE_W = `RDS_QBASE_W;
   localparam integer LOG2_W = `RDS_QRING_LOG2_W;
@@ -184,10 +187,49 @@ module rds_qmgr (
     else part_accept_reg <= part_accept;
   end
 
-  // Route the starts and trap commits of the leaders to their queues
-  // A queue runs on one group, so at most one leader reports for it in a cycle.
+  // Route the starts of the leaders to their queues
+  // A queue runs on one group, so at most one leader starts a job of it in a
+  // cycle.
   reg [QUEUES-1:0] start_valid;
   reg [QUEUES*IDX_W-1:0] start_seq;
+  integer k;
+  integer r;
+  always @* begin
+    start_valid = {QUEUES{1'b0}};
+    start_seq   = {(QUEUES * IDX_W) {1'b0}};
+    for (k = ARRAYS - 1; k >= 0; k = k - 1) begin
+      r = {28'd0, start_queue_i[k*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
+      if (start_valid_i[k]) begin
+        start_valid[r] = 1'b1;
+        start_seq[r*IDX_W+:IDX_W] = start_seq_i[k*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  // Keep the oldest of the trap commits made for one queue in one cycle
+  // A feeder and an engine can both commit for one queue, the engine for the
+  // older job still walking. Equal sequence numbers go to the lower source.
+  reg [COMMITS-1:0] commit_wins;
+  reg [IDX_W-1:0] seq_gap;
+  integer i;
+  integer j;
+  always @* begin
+    seq_gap = {IDX_W{1'b0}};
+    for (i = 0; i < COMMITS; i = i + 1) begin
+      commit_wins[i] = commit_valid_i[i];
+      for (j = 0; j < COMMITS; j = j + 1) begin
+        seq_gap = commit_seq_i[j*IDX_W+:IDX_W] - commit_seq_i[i*IDX_W+:IDX_W];
+        if ((j != i) && commit_valid_i[j] &&
+            (commit_queue_i[j*`RDS_QUEUE_W+:`RDS_QUEUE_W] ==
+             commit_queue_i[i*`RDS_QUEUE_W+:`RDS_QUEUE_W]) &&
+            (seq_gap[IDX_W-1] || ((seq_gap == {IDX_W{1'b0}}) && (j < i)))) begin
+          commit_wins[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Route the winning commits to their queues
   reg [QUEUES-1:0] commit_valid;
   reg [QUEUES*IDX_W-1:0] commit_seq;
   reg [QUEUES*IDX_W-1:0] commit_index;
@@ -195,11 +237,9 @@ module rds_qmgr (
   reg [QUEUES-1:0] commit_last_ok;
   reg [QUEUES*`RDS_DIAG_W-1:0] commit_last_d;
   reg [QUEUES*`RDS_SCORE_W-1:0] commit_score;
-  integer k;
-  integer r;
+  integer c;
+  integer t;
   always @* begin
-    start_valid    = {QUEUES{1'b0}};
-    start_seq      = {(QUEUES * IDX_W) {1'b0}};
     commit_valid   = {QUEUES{1'b0}};
     commit_seq     = {(QUEUES * IDX_W) {1'b0}};
     commit_index   = {(QUEUES * IDX_W) {1'b0}};
@@ -207,21 +247,16 @@ module rds_qmgr (
     commit_last_ok = {QUEUES{1'b0}};
     commit_last_d  = {(QUEUES * `RDS_DIAG_W) {1'b0}};
     commit_score   = {(QUEUES * `RDS_SCORE_W) {1'b0}};
-    for (k = ARRAYS - 1; k >= 0; k = k - 1) begin
-      r = {28'd0, start_queue_i[k*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
-      if (start_valid_i[k]) begin
-        start_valid[r] = 1'b1;
-        start_seq[r*IDX_W+:IDX_W] = start_seq_i[k*IDX_W+:IDX_W];
-      end
-      r = {28'd0, commit_queue_i[k*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
-      if (commit_valid_i[k]) begin
-        commit_valid[r] = 1'b1;
-        commit_seq[r*IDX_W+:IDX_W] = commit_seq_i[k*IDX_W+:IDX_W];
-        commit_index[r*IDX_W+:IDX_W] = commit_index_i[k*IDX_W+:IDX_W];
-        commit_cause[r*`RDS_CAUSE_W+:`RDS_CAUSE_W] = commit_cause_i[k*`RDS_CAUSE_W+:`RDS_CAUSE_W];
-        commit_last_ok[r] = commit_last_ok_i[k];
-        commit_last_d[r*`RDS_DIAG_W+:`RDS_DIAG_W] = commit_last_d_i[k*`RDS_DIAG_W+:`RDS_DIAG_W];
-        commit_score[r*`RDS_SCORE_W+:`RDS_SCORE_W] = commit_score_i[k*`RDS_SCORE_W+:`RDS_SCORE_W];
+    for (c = 0; c < COMMITS; c = c + 1) begin
+      t = {28'd0, commit_queue_i[c*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
+      if (commit_wins[c]) begin
+        commit_valid[t] = 1'b1;
+        commit_seq[t*IDX_W+:IDX_W] = commit_seq_i[c*IDX_W+:IDX_W];
+        commit_index[t*IDX_W+:IDX_W] = commit_index_i[c*IDX_W+:IDX_W];
+        commit_cause[t*`RDS_CAUSE_W+:`RDS_CAUSE_W] = commit_cause_i[c*`RDS_CAUSE_W+:`RDS_CAUSE_W];
+        commit_last_ok[t] = commit_last_ok_i[c];
+        commit_last_d[t*`RDS_DIAG_W+:`RDS_DIAG_W] = commit_last_d_i[c*`RDS_DIAG_W+:`RDS_DIAG_W];
+        commit_score[t*`RDS_SCORE_W+:`RDS_SCORE_W] = commit_score_i[c*`RDS_SCORE_W+:`RDS_SCORE_W];
       end
     end
   end
@@ -331,6 +366,7 @@ module rds_qmgr (
           .desc_slot_o     (desc_slot[q*IDX_W+:IDX_W]),
           .cpl_base_o      (cpl_base_o[q*BASE_W+:BASE_W]),
           .cpl_size_o      (cpl_size_o[q*LOG2_W+:LOG2_W]),
+          .cpl_prod_o      (cpl_prod_o[q*IDX_W+:IDX_W]),
           .squash_o        (squash_o[q]),
           .squash_seq_o    (squash_seq_o[q*IDX_W+:IDX_W]),
           .busy_o          (queue_busy[q]),

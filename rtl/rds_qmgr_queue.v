@@ -49,6 +49,7 @@ module rds_qmgr_queue #(
     output wire [       `RDS_IDX_W-1:0] desc_slot_o,
     output wire [     `RDS_QBASE_W-1:0] cpl_base_o,
     output wire [`RDS_QRING_LOG2_W-1:0] cpl_size_o,
+    output wire [       `RDS_IDX_W-1:0] cpl_prod_o,
     output wire                         squash_o,
     output wire [       `RDS_IDX_W-1:0] squash_seq_o,
     output wire                         busy_o,
@@ -333,7 +334,7 @@ module rds_qmgr_queue #(
       end
     end
 
-    // Apply a trap that the core committed
+    // Apply a trap that a feeder or an engine committed
     // It wins over a dispatch trap in the same cycle, because a started job is
     // older than one in dispatch.
     if (commit_valid_i && !commit_squashed) begin
@@ -690,6 +691,7 @@ module rds_qmgr_queue #(
   assign desc_slot_o   = fetch_index_reg & ~({IDX_W{1'b1}} << desc_size_reg);
   assign cpl_base_o    = cpl_base_reg;
   assign cpl_size_o    = cpl_size_reg;
+  assign cpl_prod_o    = cpl_prod_reg;
   assign squash_o      = squashing;
   assign squash_seq_o  = squash_seq_reg;
   assign busy_o        = !empty;

@@ -29,7 +29,14 @@ module rds_seq (
     input  wire                       res_wait_i,
     input  wire                       res_done_i,
     input  wire                       abort_i,
+    input  wire                       tbj_dir_i,
+    input  wire                       tbj_block_i,
+    input  wire                       tbw_hold_i,
     output wire                       job_start_o,
+    output wire                       tbj_start_o,
+    output wire                       tbw_req_o,
+    output wire [    `RDS_DIAG_W-1:0] tbw_d_o,
+    output wire                       flush_o,
     output wire [     `RDS_CMD_W-1:0] cmd_o,
     output wire [ 4*`RDS_COORD_W-1:0] size_store_o,
     output wire                       idle_o
@@ -39,13 +46,14 @@ module rds_seq (
   localparam integer GW = 24;
   localparam integer PW = `RDS_POS_W;
   localparam integer BW = `RDS_BOUND_W;
+  localparam integer AW = `RDS_TB_ADDR_W;
   localparam integer STEER_SLOTS = 16;
   localparam [4:0] PIPE_DRAIN = 5'd16;
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_RUN = 2'd1;
-  localparam [1:0] STATE_DRAIN = 2'd2;
+  localparam STATE_IDLE = 1'b0;
+  localparam STATE_RUN = 1'b1;
   localparam signed [CW-1:0] BOUND_MAX = 18'sd256;
   localparam signed [CW-1:0] STEER_BACK = `RDS_STEER_LAG + 1;
+  localparam signed [CW-1:0] DEPTH_L = `RDS_TB_DEPTH + 2;
 
   // Group geometry
   reg [PW-1:0] pos_mask;
@@ -68,7 +76,7 @@ module rds_seq (
   end
 
   // Control state
-  reg [1:0] state_reg;
+  reg state_reg;
   reg [1:0] jid_reg;
   reg [1:0] term_jid_reg;
   reg [1:0] inflight_reg;
@@ -83,6 +91,12 @@ module rds_seq (
   reg trap_next_reg;
   reg abort_run_reg;
   reg abort_start_reg;
+  reg drop_reg;
+
+  // Traceback state of the running job and of the offered one
+  reg job_tb_reg;
+  reg fill_down_reg;
+  reg offer_tb_reg;
 
   // Band state for the next command
   reg signed [CW-1:0] l_reg;
@@ -141,19 +155,19 @@ module rds_seq (
   wire [GW-1:0] job_open2 = {{(GW - `RDS_GAP_W) {1'b0}}, job_q2} + {{(GW - `RDS_GAP_W) {1'b0}}, job_e2};
   wire [GW-1:0] job_gap1 = (job_open1 < job_open2) ? job_open1 : job_open2;
 
+  wire job_tb = job_i[`RDS_JOB_TB_EN];
+
   // The maximum unit takes the job's Z-drop, bonus and tag fields
   wire unused_job_fields = ^{
     job_i[`RDS_JOB_BAND],
     job_i[`RDS_JOB_ZDROP_EN],
     job_i[`RDS_JOB_ZDROP],
     job_i[`RDS_JOB_BONUS],
-    job_i[`RDS_JOB_TB_EN],
     job_i[`RDS_JOB_TAG]
   };
 
   wire state_idle = (state_reg == STATE_IDLE);
   wire state_run = (state_reg == STATE_RUN);
-  wire state_drain = (state_reg == STATE_DRAIN);
 
   // Classify the next command
   wire is_flush = state_run && flush_reg;
@@ -194,6 +208,15 @@ module rds_seq (
   wire need_t = state_run && (t_next_reg <= n_reg) && (t_next_reg <= l_reg) &&
       (move_down ? t_fits_now : t_fits_right);
   wire [PW-1:0] inj_row = l_reg[PW-1:0] + 8'd1 - t_next_reg[PW-1:0];
+  wire left_over = (q_next_reg <= m_reg) || (t_next_reg <= n_reg);
+
+  // Traceback rows. Anti-diagonals from the store depth on are not written,
+  // and the first of them traps the job.
+  wire [`RDS_DIAG_W-1:0] diag = l_reg[`RDS_DIAG_W-1:0] - 16'd2;
+  wire tb_write = job_tb_reg && is_real && (l_reg < DEPTH_L);
+  wire depth_trap = job_tb_reg && (l_reg == DEPTH_L);
+  wire [AW-1:0] tb_row = fill_down_reg ? ~diag[AW-1:0] : diag[AW-1:0];
+  wire tb_hold = tb_write && tbw_hold_i;
 
   // Stop on termination of the running job
   wire stop = term_i && (term_jid_reg == jid_reg) && state_run && !is_flush;
@@ -205,13 +228,13 @@ module rds_seq (
 
   // Issue
   wire go = state_run && !stop && !mark && !(need_q && !q_valid_i) && !(need_t && !t_valid_i) &&
-      !steer_wait;
-  wire drain_q = state_drain && (q_next_reg <= m_reg);
-  wire drain_t = state_drain && (t_next_reg <= n_reg);
-  wire q_ready = (go && need_q) || drain_q;
-  wire t_ready = (go && need_t) || drain_t;
-  wire take_q = q_ready && q_valid_i;
-  wire take_t = t_ready && t_valid_i;
+      !steer_wait && !tb_hold;
+  wire q_ready = go && need_q;
+  wire t_ready = go && need_t;
+
+  // A job that ends before its last anti-diagonal takes none of its other
+  // residues. The flush pulse tells the feeder to drop them.
+  wire job_end = stop || mark;
 
   // A residue taken now is first needed on the next anti-diagonal
   wire bad_take = go && ((need_q && q_bad_i) || (need_t && t_bad_i));
@@ -219,7 +242,9 @@ module rds_seq (
   // Accept a job once its start values are ready. The maximum unit learns of
   // the job in the same cycle, and may not while it holds a result.
   wire slot_free = (inflight_reg <= 2'd1) && !res_wait_i;
-  assign job_ready_o = lead_i && job_seen_reg && slot_free && (state_idle || is_flush);
+  wire tb_blocked = offer_tb_reg && tbj_block_i;
+  assign job_ready_o = lead_i && job_seen_reg && slot_free && !tb_blocked &&
+      (state_idle || is_flush);
   wire accept = job_ready_o && job_valid_i;
 
   // Find the target of an abort, the oldest job whose result is not yet taken
@@ -240,7 +265,6 @@ module rds_seq (
   // Form the command
   wire signed [CW-1:0] cell_lo_bound = (row_lo_reg > col_lo_reg) ? row_lo_reg : col_lo_reg;
   wire signed [CW-1:0] cell_he_bound = (row_he_reg < top_col_reg) ? row_he_reg : top_col_reg;
-  wire [`RDS_DIAG_W-1:0] diag = l_reg[`RDS_DIAG_W-1:0] - 16'd2;
   wire [PW-1:0] last_col_row = l_reg[PW-1:0] - n_reg[PW-1:0];
   wire row0_ok = (lo_reg <= 0) && (l_reg <= n_reg);
   wire col0_ok = (l_reg >= 18'sd1) && (l_reg <= m_reg) && (top_col_reg >= 0) &&
@@ -259,7 +283,7 @@ module rds_seq (
     tag[`RDS_TAG_LAST] = (l_reg == last_l_reg);
     tag[`RDS_TAG_D] = diag;
     tag[`RDS_TAG_LO] = lo_reg[`RDS_COORD_W-1:0];
-    tag[`RDS_TAG_TRAP] = trap_next_reg;
+    tag[`RDS_TAG_TRAP] = trap_next_reg || depth_trap;
 
     red = {`RDS_RED_W{1'b0}};
     red[`RDS_RED_REAL] = is_real;
@@ -298,6 +322,8 @@ module rds_seq (
     cmd_data[`RDS_CMD_INJ_POS] = inj_row & pos_mask;
     cmd_data[`RDS_CMD_TSYM] = t_sym_i;
     cmd_data[`RDS_CMD_RED] = last_red_reg;
+    cmd_data[`RDS_CMD_TBW] = tb_write;
+    cmd_data[`RDS_CMD_TBA] = tb_row;
   end
 
   // Form the marker. Before anti-diagonal 0 has been issued, it stands in as
@@ -328,6 +354,7 @@ module rds_seq (
     mark_data[`RDS_CMD_LOAD] = 1'b0;
     mark_data[`RDS_CMD_INJ] = 1'b0;
     mark_data[`RDS_CMD_RED] = mark_red;
+    mark_data[`RDS_CMD_TBW] = 1'b0;
   end
 
   // Sequencer state
@@ -356,11 +383,15 @@ module rds_seq (
       trap_next_reg <= 1'b0;
       abort_run_reg <= 1'b0;
       abort_start_reg <= 1'b0;
+      drop_reg <= 1'b0;
+      job_tb_reg <= 1'b0;
+      fill_down_reg <= 1'b0;
     end else begin
       cmd_valid_reg <= go || mark;
       job_seen_reg <= lead_i && job_valid_i && !accept;
       abort_run_reg <= abort_run;
       abort_start_reg <= abort_start;
+      drop_reg <= job_end && left_over;
 
       // Carry a bad residue to the anti-diagonal that needs it
       if (accept) trap_next_reg <= 1'b0;
@@ -402,6 +433,8 @@ module rds_seq (
         move_down_reg <= 1'b0;
         move_right_prev_reg <= 1'b0;
         move_down_prev_reg <= 1'b0;
+        job_tb_reg <= job_tb;
+        fill_down_reg <= tbj_dir_i;
       end else if (go) begin
         l_reg <= l_reg + 18'sd1;
         move_right_reg <= move_right;
@@ -411,13 +444,8 @@ module rds_seq (
         if (need_q) q_next_reg <= q_next_reg + 18'sd1;
         if (need_t) t_next_reg <= t_next_reg + 18'sd1;
         if (is_flush) state_reg <= STATE_IDLE;
-      end else if (stop || mark) begin
-        if ((q_next_reg <= m_reg) || (t_next_reg <= n_reg)) state_reg <= STATE_DRAIN;
-        else state_reg <= STATE_IDLE;
-      end else if (state_drain) begin
-        if (take_q) q_next_reg <= q_next_reg + 18'sd1;
-        if (take_t) t_next_reg <= t_next_reg + 18'sd1;
-        if (!drain_q && !drain_t) state_reg <= STATE_IDLE;
+      end else if (job_end) begin
+        state_reg <= STATE_IDLE;
       end
     end
   end
@@ -471,6 +499,7 @@ module rds_seq (
     init_gap2_reg <= {{(GW - `RDS_GAP_W) {1'b0}}, job_q2} +
         {{(GW - `RDS_GAP_W - 1) {1'b0}}, job_e2, 1'b0};
     init_gap_next_reg <= job_gap1;
+    offer_tb_reg <= job_tb;
     if (steer_write) begin
       steer_both_reg[steer_slot_i] <= steer_both_i;
       steer_gt_reg[steer_slot_i]   <= steer_gt_i;
@@ -483,6 +512,10 @@ module rds_seq (
   assign q_ready_o = lead_i && q_ready;
   assign t_ready_o = lead_i && t_ready;
   assign job_start_o = accept;
+  assign tbj_start_o = accept && job_tb;
+  assign tbw_req_o = state_run && tb_write;
+  assign tbw_d_o = (l_reg < 18'sd2) ? {`RDS_DIAG_W{1'b0}} : diag;
+  assign flush_o = drop_reg;
   assign size_store_o = {size_store_reg[1], size_store_reg[0]};
   assign idle_o = state_idle && (inflight_reg == 2'd0) && (busy_reg == 5'd0);
 

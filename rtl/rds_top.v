@@ -67,6 +67,8 @@ module rds_top (
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer QUEUES = `RDS_NUM_QUEUES;
   localparam integer REQUESTERS = 2 * ARRAYS + 1;
+  localparam integer COMMITS = 2 * ARRAYS;
+  localparam integer TB_COMMIT = ARRAYS;
   localparam integer ADDR_W = `RDS_AXI_ADDR_W;
   localparam integer DATA_W = `RDS_AXI_DATA_W;
   localparam integer LEN_W = 16;
@@ -122,6 +124,7 @@ module rds_top (
   // Alignment core
   wire [`RDS_PART_W-1:0] part;
   wire [`RDS_PART_W-1:0] part_pick;
+  wire [ARRAYS-1:0] core_idle;
   wire [ARRAYS-1:0] array_idle;
   wire [ARRAYS-1:0] job_valid;
   wire [ARRAYS-1:0] job_ready;
@@ -139,19 +142,59 @@ module rds_top (
   wire [ARRAYS-1:0] res_valid;
   wire [ARRAYS-1:0] res_ready;
   wire [ARRAYS*`RDS_RES_W-1:0] res;
-  wire [ARRAYS-1:0] dir_valid;
+  wire [ARRAYS-1:0] flush;
 
-  // Direction bytes wait for the traceback store
+  // Direction bytes and the traceback store
+  // A row's address stands for its anti-diagonal, so the store needs no
+  // anti-diagonal number.
+  wire [ARRAYS-1:0] dir_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ARRAYS*`RDS_DIAG_W-1:0] dir_d;
-  wire [ARRAYS*512-1:0] dir_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ARRAYS*512-1:0] dir_bytes;
+  wire [ARRAYS-1:0] dir_we;
+  wire [ARRAYS*`RDS_TB_ADDR_W-1:0] dir_addr;
+  wire [ARRAYS-1:0] tbj_start;
+  wire [ARRAYS-1:0] tbj_dir;
+  wire [ARRAYS-1:0] tbj_block;
+  wire [ARRAYS-1:0] tbw_req;
+  wire [ARRAYS*`RDS_DIAG_W-1:0] tbw_d;
+  wire [ARRAYS-1:0] tbw_hold;
+  wire [ARRAYS-1:0] tb_idle;
 
-  // Completions
+  // Completions of the feeders, to the traceback engines
   wire [ARRAYS-1:0] cmp_valid;
   wire [ARRAYS-1:0] cmp_ready;
   wire [ARRAYS*`RDS_RES_W-1:0] cmp_res;
   wire [ARRAYS*`RDS_CTX_W-1:0] cmp_ctx;
+
+  // Completions of the traceback engines, to the result writer
+  wire [ARRAYS-1:0] cpl_valid;
+  wire [ARRAYS-1:0] cpl_ready;
+  wire [ARRAYS*`RDS_RES_W-1:0] cpl_res;
+  wire [ARRAYS*`RDS_CTX_W-1:0] cpl_ctx;
+  wire [ARRAYS*32-1:0] cpl_op_count;
+  wire [ARRAYS*32-1:0] cpl_first;
+  wire [ARRAYS*`RDS_COORD_W-1:0] cpl_start_i;
+  wire [ARRAYS*`RDS_COORD_W-1:0] cpl_start_j;
+  wire [ARRAYS-1:0] cpl_tb_trap;
+
+  // Operation record bursts
+  wire [ARRAYS-1:0] rb_valid;
+  wire [ARRAYS-1:0] rb_ready;
+  wire [ARRAYS*ADDR_W-1:0] rb_addr;
+  wire [ARRAYS*4-1:0] rb_len;
+  wire [ARRAYS*`RDS_QUEUE_W-1:0] rb_queue;
+  wire [ARRAYS*IDX_W-1:0] rb_seq;
+  wire [ARRAYS-1:0] rw_valid;
+  wire [ARRAYS-1:0] rw_ready;
+  wire [ARRAYS*DATA_W-1:0] rw_data;
+  wire [ARRAYS*DATA_W/8-1:0] rw_strb;
+  wire [ARRAYS-1:0] rw_last;
+  wire [ARRAYS-1:0] rr_valid;
+  wire [ARRAYS-1:0] rr_err;
+
+  // Completion records returned, and queue state for the writer
   wire done_valid;
   wire [`RDS_QUEUE_W-1:0] done_queue;
   wire [IDX_W-1:0] done_seq;
@@ -164,23 +207,25 @@ module rds_top (
   wire [IDX_W-1:0] done_index;
   wire [QUEUES*`RDS_QBASE_W-1:0] cpl_base;
   wire [QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size;
+  wire [QUEUES*IDX_W-1:0] cpl_prod;
   wire [QUEUES-1:0] squash;
   wire [QUEUES*IDX_W-1:0] squash_seq;
   wire [ARRAYS-1:0] cells_valid;
   wire [ARRAYS*SCORE_W-1:0] cells;
 
   // Job starts, trap commits and jobs that hold a partition change
+  // Commit sources 0 to 3 are the feeders, 4 to 7 the traceback engines.
   wire [ARRAYS-1:0] start_valid;
   wire [ARRAYS*`RDS_QUEUE_W-1:0] start_queue;
   wire [ARRAYS*IDX_W-1:0] start_seq;
-  wire [ARRAYS-1:0] commit_valid;
-  wire [ARRAYS*`RDS_QUEUE_W-1:0] commit_queue;
-  wire [ARRAYS*IDX_W-1:0] commit_seq;
-  wire [ARRAYS*IDX_W-1:0] commit_index;
-  wire [ARRAYS*`RDS_CAUSE_W-1:0] commit_cause;
-  wire [ARRAYS-1:0] commit_last_ok;
-  wire [ARRAYS*`RDS_DIAG_W-1:0] commit_last_d;
-  wire [ARRAYS*SCORE_W-1:0] commit_score;
+  wire [COMMITS-1:0] commit_valid;
+  wire [COMMITS*`RDS_QUEUE_W-1:0] commit_queue;
+  wire [COMMITS*IDX_W-1:0] commit_seq;
+  wire [COMMITS*IDX_W-1:0] commit_index;
+  wire [COMMITS*`RDS_CAUSE_W-1:0] commit_cause;
+  wire [COMMITS-1:0] commit_last_ok;
+  wire [COMMITS*`RDS_DIAG_W-1:0] commit_last_d;
+  wire [COMMITS*SCORE_W-1:0] commit_score;
   wire [ARRAYS-1:0] waiting;
 
   genvar a;
@@ -258,6 +303,7 @@ module rds_top (
       .waiting_i       (waiting),
       .cpl_base_o      (cpl_base),
       .cpl_size_o      (cpl_size),
+      .cpl_prod_o      (cpl_prod),
       .squash_o        (squash),
       .squash_seq_o    (squash_seq),
       .part_o          (part),
@@ -362,6 +408,7 @@ module rds_top (
           .t_sym_o         (t_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
           .t_bad_o         (t_bad[a]),
           .abort_o         (abort[a]),
+          .flush_i         (flush[a]),
           .res_valid_i     (res_valid[a]),
           .res_ready_o     (res_ready[a]),
           .res_i           (res[a*`RDS_RES_W+:`RDS_RES_W]),
@@ -416,7 +463,7 @@ module rds_top (
       .clk        (clk),
       .rst_n      (rst_n),
       .part_i     (part),
-      .idle_o     (array_idle),
+      .idle_o     (core_idle),
       .job_valid_i(job_valid),
       .job_ready_o(job_ready),
       .job_i      (job),
@@ -430,23 +477,107 @@ module rds_top (
       .t_sym_i    (t_sym),
       .t_bad_i    (t_bad),
       .abort_i    (abort),
+      .flush_o    (flush),
       .res_valid_o(res_valid),
       .res_ready_i(res_ready),
       .res_o      (res),
       .dir_valid_o(dir_valid),
       .dir_d_o    (dir_d),
-      .dir_bytes_o(dir_bytes)
+      .dir_bytes_o(dir_bytes),
+      .dir_we_o   (dir_we),
+      .dir_addr_o (dir_addr),
+      .tbj_start_o(tbj_start),
+      .tbj_dir_i  (tbj_dir),
+      .tbj_block_i(tbj_block),
+      .tbw_req_o  (tbw_req),
+      .tbw_d_o    (tbw_d),
+      .tbw_hold_i (tbw_hold)
+  );
+
+  // An array stays busy while its engine holds a job or walks, because the
+  // job's rows live in the stores of the group that ran it
+  assign array_idle = core_idle & tb_idle;
+
+  rds_tb u_tb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .part_i          (part),
+      .dir_we_i        (dir_we),
+      .dir_addr_i      (dir_addr),
+      .dir_bytes_i     (dir_bytes),
+      .tbj_start_i     (tbj_start),
+      .tbj_dir_o       (tbj_dir),
+      .tbj_block_o     (tbj_block),
+      .tbw_req_i       (tbw_req),
+      .tbw_d_i         (tbw_d),
+      .tbw_hold_o      (tbw_hold),
+      .job_valid_i     (cmp_valid),
+      .job_ready_o     (cmp_ready),
+      .job_res_i       (cmp_res),
+      .job_ctx_i       (cmp_ctx),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_ready_i     (cpl_ready),
+      .cpl_res_o       (cpl_res),
+      .cpl_ctx_o       (cpl_ctx),
+      .cpl_op_count_o  (cpl_op_count),
+      .cpl_first_o     (cpl_first),
+      .cpl_start_i_o   (cpl_start_i),
+      .cpl_start_j_o   (cpl_start_j),
+      .cpl_tb_trap_o   (cpl_tb_trap),
+      .squash_i        (squash),
+      .squash_seq_i    (squash_seq),
+      .commit_valid_o  (commit_valid[TB_COMMIT+:ARRAYS]),
+      .commit_queue_o  (commit_queue[TB_COMMIT*`RDS_QUEUE_W+:ARRAYS*`RDS_QUEUE_W]),
+      .commit_seq_o    (commit_seq[TB_COMMIT*IDX_W+:ARRAYS*IDX_W]),
+      .commit_index_o  (commit_index[TB_COMMIT*IDX_W+:ARRAYS*IDX_W]),
+      .commit_cause_o  (commit_cause[TB_COMMIT*`RDS_CAUSE_W+:ARRAYS*`RDS_CAUSE_W]),
+      .commit_last_ok_o(commit_last_ok[TB_COMMIT+:ARRAYS]),
+      .commit_last_d_o (commit_last_d[TB_COMMIT*`RDS_DIAG_W+:ARRAYS*`RDS_DIAG_W]),
+      .commit_score_o  (commit_score[TB_COMMIT*SCORE_W+:ARRAYS*SCORE_W]),
+      .rb_valid_o      (rb_valid),
+      .rb_ready_i      (rb_ready),
+      .rb_addr_o       (rb_addr),
+      .rb_len_o        (rb_len),
+      .rb_queue_o      (rb_queue),
+      .rb_seq_o        (rb_seq),
+      .rw_valid_o      (rw_valid),
+      .rw_ready_i      (rw_ready),
+      .rw_data_o       (rw_data),
+      .rw_strb_o       (rw_strb),
+      .rw_last_o       (rw_last),
+      .rr_valid_i      (rr_valid),
+      .rr_err_i        (rr_err),
+      .idle_o          (tb_idle)
   );
 
   rds_wrback u_wrback (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cmp_valid_i   (cmp_valid),
-      .cmp_ready_o   (cmp_ready),
-      .cmp_res_i     (cmp_res),
-      .cmp_ctx_i     (cmp_ctx),
+      .cpl_valid_i   (cpl_valid),
+      .cpl_ready_o   (cpl_ready),
+      .cpl_res_i     (cpl_res),
+      .cpl_ctx_i     (cpl_ctx),
+      .cpl_op_count_i(cpl_op_count),
+      .cpl_first_i   (cpl_first),
+      .cpl_start_i_i (cpl_start_i),
+      .cpl_start_j_i (cpl_start_j),
+      .cpl_tb_trap_i (cpl_tb_trap),
+      .rb_valid_i    (rb_valid),
+      .rb_ready_o    (rb_ready),
+      .rb_addr_i     (rb_addr),
+      .rb_len_i      (rb_len),
+      .rb_queue_i    (rb_queue),
+      .rb_seq_i      (rb_seq),
+      .rw_valid_i    (rw_valid),
+      .rw_ready_o    (rw_ready),
+      .rw_data_i     (rw_data),
+      .rw_strb_i     (rw_strb),
+      .rw_last_i     (rw_last),
+      .rr_valid_o    (rr_valid),
+      .rr_err_o      (rr_err),
       .cpl_base_i    (cpl_base),
       .cpl_size_i    (cpl_size),
+      .cpl_prod_i    (cpl_prod),
       .squash_i      (squash),
       .squash_seq_i  (squash_seq),
       .done_valid_o  (done_valid),

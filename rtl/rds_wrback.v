@@ -5,14 +5,34 @@
 module rds_wrback (
     input  wire                                         clk,
     input  wire                                         rst_n,
-    // Completions from the group leaders
-    input  wire [                  `RDS_NUM_ARRAYS-1:0] cmp_valid_i,
-    output reg  [                  `RDS_NUM_ARRAYS-1:0] cmp_ready_o,
-    input  wire [       `RDS_NUM_ARRAYS*`RDS_RES_W-1:0] cmp_res_i,
-    input  wire [       `RDS_NUM_ARRAYS*`RDS_CTX_W-1:0] cmp_ctx_i,
+    // Completions from the traceback engines
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] cpl_valid_i,
+    output wire [                  `RDS_NUM_ARRAYS-1:0] cpl_ready_o,
+    input  wire [       `RDS_NUM_ARRAYS*`RDS_RES_W-1:0] cpl_res_i,
+    input  wire [       `RDS_NUM_ARRAYS*`RDS_CTX_W-1:0] cpl_ctx_i,
+    input  wire [               `RDS_NUM_ARRAYS*32-1:0] cpl_op_count_i,
+    input  wire [               `RDS_NUM_ARRAYS*32-1:0] cpl_first_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_COORD_W-1:0] cpl_start_i_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_COORD_W-1:0] cpl_start_j_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] cpl_tb_trap_i,
+    // Operation record bursts from the traceback engines
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] rb_valid_i,
+    output wire [                  `RDS_NUM_ARRAYS-1:0] rb_ready_o,
+    input  wire [  `RDS_NUM_ARRAYS*`RDS_AXI_ADDR_W-1:0] rb_addr_i,
+    input  wire [                `RDS_NUM_ARRAYS*4-1:0] rb_len_i,
+    input  wire [     `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] rb_queue_i,
+    input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] rb_seq_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] rw_valid_i,
+    output wire [                  `RDS_NUM_ARRAYS-1:0] rw_ready_o,
+    input  wire [  `RDS_NUM_ARRAYS*`RDS_AXI_DATA_W-1:0] rw_data_i,
+    input  wire [`RDS_NUM_ARRAYS*`RDS_AXI_DATA_W/8-1:0] rw_strb_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] rw_last_i,
+    output wire [                  `RDS_NUM_ARRAYS-1:0] rr_valid_o,
+    output wire [                  `RDS_NUM_ARRAYS-1:0] rr_err_o,
     // Queue state from the queue manager
     input  wire [     `RDS_NUM_QUEUES*`RDS_QBASE_W-1:0] cpl_base_i,
     input  wire [`RDS_NUM_QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size_i,
+    input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] cpl_prod_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] squash_i,
     input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
     // Completion record returned
@@ -53,451 +73,351 @@ module rds_wrback (
     output wire                                         m_axi_bready
 );
 
-  localparam integer LEADERS = `RDS_NUM_ARRAYS;
-  localparam integer QUEUES = `RDS_NUM_QUEUES;
+  localparam integer ENGINES = `RDS_NUM_ARRAYS;
+  localparam integer SOURCES = ENGINES + 1;
+  localparam [3:0] SOURCE_COUNT = SOURCES[3:0];
   localparam integer QW = `RDS_QUEUE_W;
   localparam integer IDX_W = `RDS_IDX_W;
-  localparam integer BASE_W = `RDS_QBASE_W;
-  localparam integer LOG2_W = `RDS_QRING_LOG2_W;
+  localparam integer ADDR_W = `RDS_AXI_ADDR_W;
   localparam integer DATA_W = `RDS_AXI_DATA_W;
-  localparam integer RES_W = `RDS_RES_W;
-  localparam integer CTX_W = `RDS_CTX_W;
-  localparam integer SLOT_W = 3;
-  localparam [7:0] RECORD_LEN = 8'd3;
+  localparam integer STRB_W = `RDS_AXI_DATA_W / 8;
+  localparam integer BEAT_W = DATA_W + STRB_W + 1;
+  localparam integer LIST_W = 3;
+  localparam integer COUNT_W = LIST_W + 1;
 
-  // Record path states
-  localparam [2:0] PATH_IDLE = 3'd0;
-  localparam [2:0] PATH_SLOT = 3'd1;
-  localparam [2:0] PATH_LOW = 3'd2;
-  localparam [2:0] PATH_HIGH = 3'd3;
-  localparam [2:0] PATH_AW = 3'd4;
-  localparam [2:0] PATH_W = 3'd5;
-  localparam integer LOW_W = 32 - `RDS_QRING_ALIGN;
+  // Sources of a write: engines 0 to 3, then the completion record path
+  localparam integer SRC_W = 3;
+  localparam [SRC_W-1:0] SRC_CPL = 3'd4;
 
-  // Outstanding record fields
-  localparam integer OUT_QUEUE = 0;
-  localparam integer OUT_SEQ = OUT_QUEUE + QW;
-  localparam integer OUT_TRAP = OUT_SEQ + IDX_W;
-  localparam integer OUT_SET = OUT_TRAP + 1;
-  localparam integer OUT_HELD = OUT_SET + `RDS_SET_W;
-  localparam integer OUT_CAUSE = OUT_HELD + 1;
-  localparam integer OUT_LAST_OK = OUT_CAUSE + `RDS_CAUSE_W;
-  localparam integer OUT_LAST_D = OUT_LAST_OK + 1;
-  localparam integer OUT_SCORE = OUT_LAST_D + `RDS_DIAG_W;
-  localparam integer OUT_INDEX = OUT_SCORE + `RDS_SCORE_W;
-  localparam integer OUT_W = OUT_INDEX + IDX_W;
+  // Record bursts leave one write slot free, so that a trap record always
+  // finds one within its latency bound however busy the engines are.
+  localparam [COUNT_W-1:0] WRITES_ALL = `RDS_AXI_MAX_WRITES;
+  localparam [COUNT_W-1:0] WRITES_RECORDS = `RDS_AXI_MAX_WRITES - 1;
 
-  reg [2:0] path_reg;
-  reg [2:0] path_next;
-  reg [1:0] turn_reg;
-  reg [1:0] turn_next;
-  reg [1:0] beat_reg;
-  reg [1:0] beat_next;
-  reg [RES_W-1:0] res_reg;
-  reg [RES_W-1:0] res_next;
-  reg [CTX_W-1:0] ctx_reg;
-  reg [CTX_W-1:0] ctx_next;
-  reg [`RDS_AXI_ADDR_W-1:0] addr_reg;
-  reg [`RDS_AXI_ADDR_W-1:0] addr_next;
-  reg [BASE_W-1:0] base_reg;
-  reg [BASE_W-1:0] base_next;
-  reg carry_reg;
-  reg carry_next;
-  reg [IDX_W-1:0] slot_reg;
-  reg [IDX_W-1:0] slot_next;
-  reg [LEADERS-1:0] seen_reg;
-  reg [LEADERS-1:0] seen_next;
-  reg [LEADERS-1:0] no_wait_reg;
-  reg [LEADERS-1:0] drop_reg;
-  reg [QUEUES-1:0] busy_reg;
-  reg [QUEUES-1:0] busy_next;
-  reg [OUT_W-1:0] out_reg[0:(1<<SLOT_W)-1];
-  reg [SLOT_W:0] out_head_reg;
-  reg [SLOT_W:0] out_head_next;
-  reg [SLOT_W:0] out_tail_reg;
-  reg [SLOT_W:0] out_tail_next;
-  reg done_valid_reg;
-  reg done_valid_next;
-  reg [OUT_W-1:0] done_reg;
-  reg [OUT_W-1:0] done_next;
-  reg done_err_reg;
-  reg done_err_next;
-  reg done_write_reg;
-  reg done_write_next;
-  reg rel_valid_reg;
-  reg rel_valid_next;
-  reg [`RDS_SET_W-1:0] rel_set_reg;
-  reg [`RDS_SET_W-1:0] rel_set_next;
-  reg [LEADERS-1:0] cells_valid_reg;
-  reg [`RDS_SCORE_W-1:0] cells_reg;
+  // Job of an issued write
+  localparam integer JOB_QUEUE = 0;
+  localparam integer JOB_SEQ = JOB_QUEUE + QW;
+  localparam integer JOB_W = JOB_SEQ + IDX_W;
 
-  wire [SLOT_W:0] out_used = out_tail_reg - out_head_reg;
-  wire out_room = !out_used[SLOT_W];
+  // Completion record path
+  wire cpl_aw_valid;
+  wire [ADDR_W-1:0] cpl_aw_addr;
+  wire cpl_aw_take;
+  wire cpl_beat_valid;
+  wire [DATA_W-1:0] cpl_beat_data;
+  wire cpl_beat_last;
+  wire cpl_beat_take;
+  wire cpl_resp;
+
+  // Write address register
+  reg aw_valid_reg;
+  reg [ADDR_W-1:0] aw_addr_reg;
+  reg [3:0] aw_len_reg;
+  reg [SRC_W-1:0] aw_src_reg;
+  reg [JOB_W-1:0] aw_job_reg;
+
+  // Issued writes in order, read once for the beats and once for the response
+  reg [SRC_W-1:0] issue_src_reg[0:(1<<LIST_W)-1];
+  reg [JOB_W-1:0] issue_job_reg[0:(1<<LIST_W)-1];
+  reg [COUNT_W-1:0] issue_tail_reg;
+  reg [COUNT_W-1:0] issue_beat_reg;
+  reg [COUNT_W-1:0] issue_resp_reg;
+
+  // Header judged a cycle ahead, per engine
+  reg [ENGINES-1:0] judged_reg;
+  reg [ENGINES-1:0] verdict_reg;
+  reg [ENGINES*QW-1:0] judged_queue_reg;
+  reg [ENGINES*IDX_W-1:0] judged_seq_reg;
+
+  // Job of each engine whose record write failed
+  reg [ENGINES-1:0] failed_reg;
+  reg [ENGINES-1:0] failed_next;
+  reg [ENGINES*QW-1:0] failed_queue_reg;
+  reg [ENGINES*QW-1:0] failed_queue_next;
+  reg [ENGINES*IDX_W-1:0] failed_seq_reg;
+  reg [ENGINES*IDX_W-1:0] failed_seq_next;
+
+  // Responses routed back to the engines
+  reg [ENGINES-1:0] rr_valid_reg;
+  reg rr_err_reg;
+
+  // Write data output and its skid register
+  reg w_valid_reg;
+  reg [BEAT_W-1:0] w_beat_reg;
+  reg skid_valid_reg;
+  reg [BEAT_W-1:0] skid_beat_reg;
+
+  reg [2:0] turn_reg;
+
+  // Find the source of each response
   wire b_take = m_axi_bvalid && rst_n;
-  wire [OUT_W-1:0] out_head = out_reg[out_head_reg[SLOT_W-1:0]];
-  wire [QW-1:0] done_queue = done_reg[OUT_QUEUE+:QW];
-  wire done_trap = done_reg[OUT_TRAP];
+  wire b_err = m_axi_bresp[1];
+  wire [SRC_W-1:0] b_src = issue_src_reg[issue_resp_reg[LIST_W-1:0]];
+  wire [JOB_W-1:0] b_job = issue_job_reg[issue_resp_reg[LIST_W-1:0]];
+  assign cpl_resp = b_take && (b_src == SRC_CPL);
 
-  // Queue, sequence number and kind of each leader's completion
-  wire [LEADERS*QW-1:0] cand_queue;
-  wire [LEADERS*IDX_W-1:0] cand_seq;
-  wire [LEADERS-1:0] cand_trap;
+  // Count writes in flight, the one waiting on the address channel included
+  wire [COUNT_W-1:0] issued = issue_tail_reg - issue_resp_reg +
+      {{(COUNT_W - 1) {1'b0}}, aw_valid_reg};
+  wire room_records = (issued < WRITES_RECORDS);
+  wire room_all = (issued < WRITES_ALL);
 
-  genvar g;
-  generate
-    for (g = 0; g < LEADERS; g = g + 1) begin : g_cand
-      // Only these fields steer the arbiter
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CTX_W-1:0] ctx = cmp_ctx_i[g*CTX_W+:CTX_W];
-      wire [RES_W-1:0] res = cmp_res_i[g*RES_W+:RES_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign cand_queue[g*QW+:QW] = ctx[`RDS_CTX_QUEUE];
-      assign cand_seq[g*IDX_W+:IDX_W] = ctx[`RDS_CTX_SEQ];
-      assign cand_trap[g] = (res[`RDS_RES_TERM] == `RDS_TERM_TRAP);
-    end
-  endgenerate
-
-  reg [LEADERS-1:0] want;
-  reg [LEADERS-1:0] no_wait;
-  reg [LEADERS-1:0] drop;
-  reg [QW-1:0] queue;
-  reg [IDX_W-1:0] from_squash;
-  reg [IDX_W-1:0] from_failed;
-  reg squashed;
-  integer a;
-  integer k;
-  reg [1:0] leader;
-  reg found;
-  reg [1:0] chosen;
-
-  // Judge each offered completion one cycle ahead
-  // The squash test is registered to keep it off the arbiter path. An offer
-  // is taken only after it has been judged, and a squash never ends while a
-  // job of its range is still offered, so the registered verdict holds.
+  // Mark the job of a failed record write, until its completion leaves
+  // Only the queue and sequence number of a leaving job are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`RDS_CTX_W-1:0] left_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ENGINES-1:0] cpl_left;
+  integer e;
   always @* begin
-    no_wait     = {LEADERS{1'b0}};
-    drop        = {LEADERS{1'b0}};
-    queue       = {QW{1'b0}};
-    from_squash = {IDX_W{1'b0}};
-    from_failed = {IDX_W{1'b0}};
-    squashed    = 1'b0;
-    for (a = 0; a < LEADERS; a = a + 1) begin
-      queue = cand_queue[a*QW+:QW];
-      from_squash = cand_seq[a*IDX_W+:IDX_W] - squash_seq_i[queue*IDX_W+:IDX_W];
-      from_failed = cand_seq[a*IDX_W+:IDX_W] - done_reg[OUT_SEQ+:IDX_W];
-
-      // A failed record being reported squashes its queue from this cycle on
-      squashed = (squash_i[queue] && !from_squash[IDX_W-1]) ||
-          (done_valid_reg && done_err_reg && (done_queue == queue) && !from_failed[IDX_W-1]);
-      drop[a] = squashed;
-      no_wait[a] = !squashed && cand_trap[a];
-    end
-  end
-
-  // Squashed jobs leave through the done port, which a write response may hold
-  always @* begin
-    want = {LEADERS{1'b0}};
-    for (a = 0; a < LEADERS; a = a + 1) begin
-      if (drop_reg[a]) begin
-        want[a] = cmp_valid_i[a] && seen_reg[a] && !b_take;
-      end else begin
-        want[a] = cmp_valid_i[a] && seen_reg[a] && out_room &&
-            (no_wait_reg[a] || !busy_reg[cand_queue[a*QW+:QW]]);
+    failed_next       = failed_reg;
+    failed_queue_next = failed_queue_reg;
+    failed_seq_next   = failed_seq_reg;
+    left_ctx          = {`RDS_CTX_W{1'b0}};
+    for (e = 0; e < ENGINES; e = e + 1) begin
+      left_ctx = cpl_ctx_i[e*`RDS_CTX_W+:`RDS_CTX_W];
+      cpl_left[e] = cpl_valid_i[e] && cpl_ready_o[e] &&
+          (left_ctx[`RDS_CTX_QUEUE] == failed_queue_reg[e*QW+:QW]) &&
+          (left_ctx[`RDS_CTX_SEQ] == failed_seq_reg[e*IDX_W+:IDX_W]);
+      if (cpl_left[e]) begin
+        failed_next[e] = 1'b0;
+      end
+      if (b_take && b_err && (b_src == e[SRC_W-1:0])) begin
+        failed_next[e] = 1'b1;
+        failed_queue_next[e*QW+:QW] = b_job[JOB_QUEUE+:QW];
+        failed_seq_next[e*IDX_W+:IDX_W] = b_job[JOB_SEQ+:IDX_W];
       end
     end
   end
 
-  // Pick a leader round-robin
+  // Judge each offered header one cycle ahead
+  // A header of queue q and sequence s may go once every record of q before s
+  // is visible, while s is not squashed and no write of its job has failed.
+  // The verdict holds for any header of the same job, so the next burst of a
+  // job can follow its previous one at once.
+  reg [ENGINES-1:0] verdict;
+  reg [QW-1:0] head_queue;
+  reg [IDX_W-1:0] head_seq;
+  reg [IDX_W-1:0] from_squash;
+  always @* begin
+    head_queue  = {QW{1'b0}};
+    head_seq    = {IDX_W{1'b0}};
+    from_squash = {IDX_W{1'b0}};
+    for (e = 0; e < ENGINES; e = e + 1) begin
+      head_queue = rb_queue_i[e*QW+:QW];
+      head_seq = rb_seq_i[e*IDX_W+:IDX_W];
+      from_squash = head_seq - squash_seq_i[head_queue*IDX_W+:IDX_W];
+      verdict[e] = (cpl_prod_i[head_queue*IDX_W+:IDX_W] == head_seq) &&
+          !(squash_i[head_queue] && !from_squash[IDX_W-1]) &&
+          !(failed_next[e] && (failed_queue_next[e*QW+:QW] == head_queue) &&
+            (failed_seq_next[e*IDX_W+:IDX_W] == head_seq));
+    end
+  end
+
+  // Request the address channel
+  // An error response in this cycle stops the engine's next header at once,
+  // before the engine itself has seen it.
+  reg [SOURCES-1:0] request;
+  always @* begin
+    for (e = 0; e < ENGINES; e = e + 1) begin
+      request[e] = rb_valid_i[e] && judged_reg[e] && verdict_reg[e] &&
+          (rb_queue_i[e*QW+:QW] == judged_queue_reg[e*QW+:QW]) &&
+          (rb_seq_i[e*IDX_W+:IDX_W] == judged_seq_reg[e*IDX_W+:IDX_W]) &&
+          !(b_take && b_err && (b_src == e[SRC_W-1:0])) && room_records;
+    end
+    request[ENGINES] = cpl_aw_valid && room_all;
+  end
+
+  // Pick a source round-robin
+  reg found;
+  reg [2:0] chosen;
+  reg [3:0] source;
+  integer k;
   always @* begin
     found  = 1'b0;
-    chosen = 2'd0;
-    leader = 2'd0;
-    for (k = 1; k <= LEADERS; k = k + 1) begin
-      leader = turn_reg + k[1:0];
-      if (!found && want[leader]) begin
+    chosen = 3'd0;
+    source = 4'd0;
+    for (k = 1; k <= SOURCES; k = k + 1) begin
+      source = {1'b0, turn_reg} + k[3:0];
+      if (source >= SOURCE_COUNT) begin
+        source = source - SOURCE_COUNT;
+      end
+      if (!found && request[source[2:0]]) begin
         found  = 1'b1;
-        chosen = leader;
+        chosen = source[2:0];
       end
     end
   end
 
-  wire take = (path_reg == PATH_IDLE) && found;
-  wire [RES_W-1:0] take_res = cmp_res_i[chosen*RES_W+:RES_W];
-  wire [CTX_W-1:0] take_ctx = cmp_ctx_i[chosen*CTX_W+:CTX_W];
-  wire [QW-1:0] take_queue = take_ctx[`RDS_CTX_QUEUE];
-  wire take_trap = (take_res[`RDS_RES_TERM] == `RDS_TERM_TRAP);
-  wire take_drop = drop_reg[chosen];
+  // Load the address register as it empties
+  wire aw_take = aw_valid_reg && m_axi_awready;
+  wire aw_load = found && (!aw_valid_reg || m_axi_awready);
+  wire load_cpl = (chosen == SRC_CPL);
+  wire [1:0] chosen_engine = chosen[1:0];
 
-  // Completion record fields
-  wire [QW-1:0] rec_queue = ctx_reg[`RDS_CTX_QUEUE];
-  wire rec_trap = (res_reg[`RDS_RES_TERM] == `RDS_TERM_TRAP);
-  wire rec_last_ok = res_reg[`RDS_RES_LAST_D_OK];
-  wire rec_mqe_ok = res_reg[`RDS_RES_MQE_OK];
-  wire rec_mte_ok = res_reg[`RDS_RES_MTE_OK];
-  wire rec_empty = rec_trap && !rec_last_ok;
-  wire signed [`RDS_SCORE_W-1:0] rec_score = res_reg[`RDS_RES_SCORE];
-  wire signed [`RDS_SCORE_W-1:0] rec_gmax = res_reg[`RDS_RES_GMAX];
-  wire [`RDS_CAUSE_W-1:0] rec_cause = rec_trap ? ctx_reg[`RDS_CTX_CAUSE] : `RDS_CAUSE_NONE;
+  assign rb_ready_o = aw_load && !load_cpl ? ({{(ENGINES - 1) {1'b0}}, 1'b1} << chosen_engine) :
+      {ENGINES{1'b0}};
+  assign cpl_aw_take = aw_load && load_cpl;
 
-  reg [`RDS_CPL_W-1:0] record;
-  always @* begin
-    record = {`RDS_CPL_W{1'b0}};
-    record[`RDS_CPL_CAUSE] = rec_cause;
-    record[`RDS_CPL_TRAPPED] = rec_trap;
-    record[`RDS_CPL_ZDROP] = (res_reg[`RDS_RES_TERM] == `RDS_TERM_ZDROP);
-    record[`RDS_CPL_LAST_OK] = rec_last_ok;
-    record[`RDS_CPL_MQE_OK] = rec_mqe_ok && !rec_empty;
-    record[`RDS_CPL_MTE_OK] = rec_mte_ok && !rec_empty;
-    // Only the end bonus can lift the score above the global maximum
-    record[`RDS_CPL_BONUS] = !rec_trap && (rec_score > rec_gmax);
-    record[`RDS_CPL_TB] = ctx_reg[`RDS_CTX_TB_EN];
-    record[`RDS_CPL_TAG] = ctx_reg[`RDS_CTX_TAG];
-    record[`RDS_CPL_INDEX] = ctx_reg[`RDS_CTX_DIDX];
-    record[`RDS_CPL_SEQ] = ctx_reg[`RDS_CTX_SEQ];
-    record[`RDS_CPL_QUEUE] = rec_queue;
-    if (rec_last_ok) begin
-      record[`RDS_CPL_LAST_D] = res_reg[`RDS_RES_LAST_D];
-    end
-    if (!rec_empty) begin
-      record[`RDS_CPL_SCORE]  = res_reg[`RDS_RES_SCORE];
-      record[`RDS_CPL_END_I]  = res_reg[`RDS_RES_END_I];
-      record[`RDS_CPL_END_J]  = res_reg[`RDS_RES_END_J];
-      record[`RDS_CPL_GMAX]   = res_reg[`RDS_RES_GMAX];
-      record[`RDS_CPL_GMAX_I] = res_reg[`RDS_RES_GMAX_I];
-      record[`RDS_CPL_GMAX_J] = res_reg[`RDS_RES_GMAX_J];
-      record[`RDS_CPL_CELLS]  = res_reg[`RDS_RES_CELLS];
-      if (rec_mqe_ok) begin
-        record[`RDS_CPL_MQE]   = res_reg[`RDS_RES_MQE];
-        record[`RDS_CPL_MQE_J] = res_reg[`RDS_RES_MQE_J];
-      end
-      if (rec_mte_ok) begin
-        record[`RDS_CPL_MTE]   = res_reg[`RDS_RES_MTE];
-        record[`RDS_CPL_MTE_I] = res_reg[`RDS_RES_MTE_I];
-      end
-    end
-  end
+  wire [JOB_W-1:0] load_job = {
+    rb_seq_i[chosen_engine*IDX_W+:IDX_W], rb_queue_i[chosen_engine*QW+:QW]
+  };
 
-  // What the write response must report
-  reg [OUT_W-1:0] out_entry;
-  always @* begin
-    out_entry = {OUT_W{1'b0}};
-    out_entry[OUT_QUEUE+:QW] = rec_queue;
-    out_entry[OUT_SEQ+:IDX_W] = ctx_reg[`RDS_CTX_SEQ];
-    out_entry[OUT_TRAP] = rec_trap;
-    out_entry[OUT_SET+:`RDS_SET_W] = ctx_reg[`RDS_CTX_SET];
-    out_entry[OUT_HELD] = ctx_reg[`RDS_CTX_HELD];
-    out_entry[OUT_CAUSE+:`RDS_CAUSE_W] = rec_cause;
-    out_entry[OUT_LAST_OK] = rec_last_ok;
-    out_entry[OUT_LAST_D+:`RDS_DIAG_W] = record[`RDS_CPL_LAST_D];
-    out_entry[OUT_SCORE+:`RDS_SCORE_W] = record[`RDS_CPL_SCORE];
-    out_entry[OUT_INDEX+:IDX_W] = ctx_reg[`RDS_CTX_DIDX];
-  end
+  // Take the beats of the oldest issued write whose data is not yet out
+  wire [SRC_W-1:0] w_src = issue_src_reg[issue_beat_reg[LIST_W-1:0]];
+  wire w_pending = (issue_beat_reg != issue_tail_reg);
+  wire w_cpl = (w_src == SRC_CPL);
+  wire [1:0] w_engine = w_src[1:0];
+  wire w_offer = w_cpl ? cpl_beat_valid : rw_valid_i[w_engine];
+  wire w_open = w_pending && !skid_valid_reg;
+  wire w_move = w_open && w_offer;
 
-  // Same entry for a squashed job that leaves without a write
-  reg [OUT_W-1:0] drop_entry;
-  always @* begin
-    drop_entry = {OUT_W{1'b0}};
-    drop_entry[OUT_QUEUE+:QW] = take_queue;
-    drop_entry[OUT_SEQ+:IDX_W] = take_ctx[`RDS_CTX_SEQ];
-    drop_entry[OUT_TRAP] = take_trap;
-    drop_entry[OUT_SET+:`RDS_SET_W] = take_ctx[`RDS_CTX_SET];
-    drop_entry[OUT_HELD] = take_ctx[`RDS_CTX_HELD];
-    drop_entry[OUT_INDEX+:IDX_W] = take_ctx[`RDS_CTX_DIDX];
-  end
+  wire [BEAT_W-1:0] w_in = w_cpl ? {cpl_beat_data, {STRB_W{1'b1}}, cpl_beat_last} :
+      {rw_data_i[w_engine*DATA_W+:DATA_W], rw_strb_i[w_engine*STRB_W+:STRB_W], rw_last_i[w_engine]};
+  wire w_in_last = w_in[0];
 
-  // Completion ring slot of the record
-  wire [BASE_W-1:0] ring_base = cpl_base_i[rec_queue*BASE_W+:BASE_W];
-  wire [LOG2_W-1:0] ring_size = cpl_size_i[rec_queue*LOG2_W+:LOG2_W];
-  wire [IDX_W-1:0] slot_mask = ~({IDX_W{1'b1}} << ring_size);
-  wire [IDX_W-1:0] ring_slot = ctx_reg[`RDS_CTX_SEQ] & slot_mask;
+  assign rw_ready_o = (w_open && !w_cpl) ? ({{(ENGINES - 1) {1'b0}}, 1'b1} << w_engine) :
+      {ENGINES{1'b0}};
+  assign cpl_beat_take = w_open && w_cpl;
 
-  wire aw_take = (path_reg == PATH_AW) && m_axi_awready;
-  wire w_take = (path_reg == PATH_W) && m_axi_wready;
-  wire w_last = (beat_reg == 2'd3);
-
-  always @* begin
-    path_next       = path_reg;
-    turn_next       = turn_reg;
-    beat_next       = beat_reg;
-    res_next        = res_reg;
-    ctx_next        = ctx_reg;
-    addr_next       = addr_reg;
-    base_next       = base_reg;
-    carry_next      = carry_reg;
-    slot_next       = slot_reg;
-    seen_next       = cmp_valid_i;
-    busy_next       = busy_reg;
-    out_head_next   = out_head_reg;
-    out_tail_next   = out_tail_reg;
-    done_valid_next = 1'b0;
-    done_next       = done_reg;
-    done_err_next   = 1'b0;
-    done_write_next = 1'b0;
-    rel_valid_next  = 1'b0;
-    rel_set_next    = rel_set_reg;
-    cmp_ready_o     = {LEADERS{1'b0}};
-
-    // Take one completion
-    if (take) begin
-      cmp_ready_o[chosen] = 1'b1;
-      seen_next[chosen] = 1'b0;
-      turn_next = chosen;
-      if (take_drop) begin
-        done_valid_next = 1'b1;
-        done_next = drop_entry;
-        rel_valid_next = take_ctx[`RDS_CTX_HELD];
-        rel_set_next = take_ctx[`RDS_CTX_SET];
-      end else begin
-        res_next  = take_res;
-        ctx_next  = take_ctx;
-        path_next = PATH_SLOT;
-        if (!take_trap) begin
-          busy_next[take_queue] = 1'b1;
-        end
-      end
-    end
-
-    // Form the address
-    if (path_reg == PATH_SLOT) begin
-      base_next = ring_base;
-      slot_next = ring_slot;
-      path_next = PATH_LOW;
-    end
-
-    // Add in two halves, because one 58-bit add does not fit the cycle
-    if (path_reg == PATH_LOW) begin
-      {carry_next, addr_next[31:`RDS_QRING_ALIGN]} = {1'b0, base_reg[LOW_W-1:0]} +
-          {{(LOW_W + 1 - IDX_W) {1'b0}}, slot_reg};
-      addr_next[`RDS_QRING_ALIGN-1:0] = {`RDS_QRING_ALIGN{1'b0}};
-      path_next = PATH_HIGH;
-    end
-    if (path_reg == PATH_HIGH) begin
-      addr_next[`RDS_AXI_ADDR_W-1:32] = base_reg[BASE_W-1:LOW_W] +
-          {{(BASE_W - LOW_W - 1) {1'b0}}, carry_reg};
-      path_next = PATH_AW;
-    end
-
-    // Issue the burst
-    if (aw_take) begin
-      path_next = PATH_W;
-      beat_next = 2'd0;
-      out_tail_next = out_tail_reg + 1'b1;
-    end
-    if (w_take) begin
-      beat_next = beat_reg + 1'b1;
-      if (w_last) begin
-        path_next = PATH_IDLE;
-      end
-    end
-
-    // Report the write response
-    if (b_take) begin
-      done_valid_next = 1'b1;
-      done_next = out_head;
-      done_err_next = m_axi_bresp[1];
-      done_write_next = 1'b1;
-      rel_valid_next = out_head[OUT_HELD];
-      rel_set_next = out_head[OUT_SET+:`RDS_SET_W];
-      out_head_next = out_head_reg + 1'b1;
-    end
-
-    // Free the queue for its next record once the done is out
-    if (done_valid_reg && done_write_reg && !done_trap) begin
-      busy_next[done_queue] = 1'b0;
-    end
-  end
+  wire w_free = !w_valid_reg || m_axi_wready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      path_reg       <= PATH_IDLE;
-      turn_reg       <= 2'd0;
-      beat_reg       <= 2'd0;
-      busy_reg       <= {QUEUES{1'b0}};
-      out_head_reg   <= {(SLOT_W + 1) {1'b0}};
-      out_tail_reg   <= {(SLOT_W + 1) {1'b0}};
-      done_valid_reg <= 1'b0;
-      done_err_reg   <= 1'b0;
-      done_write_reg <= 1'b0;
-      done_reg       <= {OUT_W{1'b0}};
-      rel_valid_reg  <= 1'b0;
-      rel_set_reg    <= {`RDS_SET_W{1'b0}};
-      seen_reg       <= {LEADERS{1'b0}};
-      no_wait_reg    <= {LEADERS{1'b0}};
-      drop_reg       <= {LEADERS{1'b0}};
+      aw_valid_reg     <= 1'b0;
+      issue_tail_reg   <= {COUNT_W{1'b0}};
+      issue_beat_reg   <= {COUNT_W{1'b0}};
+      issue_resp_reg   <= {COUNT_W{1'b0}};
+      judged_reg       <= {ENGINES{1'b0}};
+      verdict_reg      <= {ENGINES{1'b0}};
+      failed_reg       <= {ENGINES{1'b0}};
+      failed_queue_reg <= {(ENGINES * QW) {1'b0}};
+      failed_seq_reg   <= {(ENGINES * IDX_W) {1'b0}};
+      rr_valid_reg     <= {ENGINES{1'b0}};
+      rr_err_reg       <= 1'b0;
+      w_valid_reg      <= 1'b0;
+      skid_valid_reg   <= 1'b0;
+      turn_reg         <= 3'd0;
     end else begin
-      path_reg       <= path_next;
-      turn_reg       <= turn_next;
-      beat_reg       <= beat_next;
-      busy_reg       <= busy_next;
-      out_head_reg   <= out_head_next;
-      out_tail_reg   <= out_tail_next;
-      done_valid_reg <= done_valid_next;
-      done_err_reg   <= done_err_next;
-      done_write_reg <= done_write_next;
-      done_reg       <= done_next;
-      rel_valid_reg  <= rel_valid_next;
-      rel_set_reg    <= rel_set_next;
-      seen_reg       <= seen_next;
-      no_wait_reg    <= no_wait;
-      drop_reg       <= drop;
+      // Address channel
+      if (aw_load) begin
+        aw_valid_reg <= 1'b1;
+        turn_reg     <= chosen;
+      end else if (aw_take) begin
+        aw_valid_reg <= 1'b0;
+      end
+      if (aw_take) begin
+        issue_tail_reg <= issue_tail_reg + 1'b1;
+      end
+
+      // Data channel
+      if (w_move && w_in_last) begin
+        issue_beat_reg <= issue_beat_reg + 1'b1;
+      end
+      if (w_free) begin
+        w_valid_reg <= skid_valid_reg || w_move;
+        skid_valid_reg <= 1'b0;
+      end else if (w_move) begin
+        skid_valid_reg <= 1'b1;
+      end
+
+      // Response channel
+      if (b_take) begin
+        issue_resp_reg <= issue_resp_reg + 1'b1;
+      end
+      rr_valid_reg <= (b_take && !b_src[2]) ? ({{(ENGINES - 1) {1'b0}}, 1'b1} << b_src[1:0]) :
+          {ENGINES{1'b0}};
+      rr_err_reg <= b_err;
+
+      // Headers
+      judged_reg <= rb_valid_i;
+      verdict_reg <= verdict;
+      failed_reg <= failed_next;
+      failed_queue_reg <= failed_queue_next;
+      failed_seq_reg <= failed_seq_next;
     end
   end
 
-  // Count the cells of a completion as it is taken for writing
-  // A squashed job leaves without a record and adds none.
-  wire [LEADERS-1:0] chosen_mask = {{(LEADERS - 1) {1'b0}}, 1'b1} << chosen;
+  // Payload registers need no reset
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cells_valid_reg <= {LEADERS{1'b0}};
-    end else begin
-      cells_valid_reg <= (take && !take_drop) ? chosen_mask : {LEADERS{1'b0}};
+    judged_queue_reg <= rb_queue_i;
+    judged_seq_reg   <= rb_seq_i;
+    if (aw_load) begin
+      aw_addr_reg <= load_cpl ? cpl_aw_addr : rb_addr_i[chosen_engine*ADDR_W+:ADDR_W];
+      aw_len_reg  <= load_cpl ? 4'd3 : rb_len_i[chosen_engine*4+:4];
+      aw_src_reg  <= chosen;
+      aw_job_reg  <= load_job;
     end
-  end
-
-  // Record payload needs no reset
-  always @(posedge clk) begin
-    cells_reg <= take_res[`RDS_RES_CELLS];
-    res_reg   <= res_next;
-    ctx_reg   <= ctx_next;
-    addr_reg  <= addr_next;
-    base_reg  <= base_next;
-    carry_reg <= carry_next;
-    slot_reg  <= slot_next;
     if (aw_take) begin
-      out_reg[out_tail_reg[SLOT_W-1:0]] <= out_entry;
+      issue_src_reg[issue_tail_reg[LIST_W-1:0]] <= aw_src_reg;
+      issue_job_reg[issue_tail_reg[LIST_W-1:0]] <= aw_job_reg;
+    end
+    if (w_free) begin
+      w_beat_reg <= skid_valid_reg ? skid_beat_reg : w_in;
+    end else if (w_move) begin
+      skid_beat_reg <= w_in;
     end
   end
+
+  rds_wrback_cpl u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cpl_valid_i   (cpl_valid_i),
+      .cpl_ready_o   (cpl_ready_o),
+      .cpl_res_i     (cpl_res_i),
+      .cpl_ctx_i     (cpl_ctx_i),
+      .cpl_op_count_i(cpl_op_count_i),
+      .cpl_first_i   (cpl_first_i),
+      .cpl_start_i_i (cpl_start_i_i),
+      .cpl_start_j_i (cpl_start_j_i),
+      .cpl_tb_trap_i (cpl_tb_trap_i),
+      .cpl_base_i    (cpl_base_i),
+      .cpl_size_i    (cpl_size_i),
+      .squash_i      (squash_i),
+      .squash_seq_i  (squash_seq_i),
+      .aw_valid_o    (cpl_aw_valid),
+      .aw_addr_o     (cpl_aw_addr),
+      .aw_take_i     (cpl_aw_take),
+      .beat_valid_o  (cpl_beat_valid),
+      .beat_data_o   (cpl_beat_data),
+      .beat_last_o   (cpl_beat_last),
+      .beat_take_i   (cpl_beat_take),
+      .resp_valid_i  (cpl_resp),
+      .resp_err_i    (b_err),
+      .done_valid_o  (done_valid_o),
+      .done_queue_o  (done_queue_o),
+      .done_seq_o    (done_seq_o),
+      .done_err_o    (done_err_o),
+      .done_trap_o   (done_trap_o),
+      .done_cause_o  (done_cause_o),
+      .done_last_ok_o(done_last_ok_o),
+      .done_last_d_o (done_last_d_o),
+      .done_score_o  (done_score_o),
+      .done_index_o  (done_index_o),
+      .rel_valid_o   (rel_valid_o),
+      .rel_set_o     (rel_set_o),
+      .cells_valid_o (cells_valid_o),
+      .cells_o       (cells_o)
+  );
 
   // AXI write channels
   assign m_axi_awid = `RDS_AXI_WRITE_ID;
-  assign m_axi_awaddr = addr_reg;
-  assign m_axi_awlen = RECORD_LEN;
+  assign m_axi_awaddr = aw_addr_reg;
+  assign m_axi_awlen = {4'd0, aw_len_reg};
   assign m_axi_awsize = `RDS_AXI_SIZE_16B;
   assign m_axi_awburst = `RDS_AXI_BURST_INCR;
   assign m_axi_awcache = `RDS_AXI_CACHE;
   assign m_axi_awprot = `RDS_AXI_PROT;
-  assign m_axi_awvalid = (path_reg == PATH_AW) && rst_n;
-  assign m_axi_wdata = record[beat_reg*DATA_W+:DATA_W];
-  assign m_axi_wstrb = {(DATA_W / 8) {1'b1}};
-  assign m_axi_wlast = w_last;
-  assign m_axi_wvalid = (path_reg == PATH_W) && rst_n;
+  assign m_axi_awvalid = aw_valid_reg && rst_n;
+  assign m_axi_wdata = w_beat_reg[BEAT_W-1-:DATA_W];
+  assign m_axi_wstrb = w_beat_reg[1+:STRB_W];
+  assign m_axi_wlast = w_beat_reg[0];
+  assign m_axi_wvalid = w_valid_reg && rst_n;
   assign m_axi_bready = rst_n;
 
-  // Done and release
-  assign done_valid_o = done_valid_reg;
-  assign done_queue_o = done_queue;
-  assign done_seq_o = done_reg[OUT_SEQ+:IDX_W];
-  assign done_err_o = done_err_reg;
-  assign done_trap_o = done_trap;
-  assign done_cause_o = done_reg[OUT_CAUSE+:`RDS_CAUSE_W];
-  assign done_last_ok_o = done_reg[OUT_LAST_OK];
-  assign done_last_d_o = done_reg[OUT_LAST_D+:`RDS_DIAG_W];
-  assign done_score_o = done_reg[OUT_SCORE+:`RDS_SCORE_W];
-  assign done_index_o = done_reg[OUT_INDEX+:IDX_W];
-  assign rel_valid_o = rel_valid_reg;
-  assign rel_set_o = rel_set_reg;
-  assign cells_valid_o = cells_valid_reg;
-  assign cells_o = {LEADERS{cells_reg}};
+  // Route the responses
+  assign rr_valid_o = rr_valid_reg;
+  assign rr_err_o = {ENGINES{rr_err_reg}};
 
   // All writes use one ID, so responses return in issue order. OKAY and
   // EXOKAY both count as success.

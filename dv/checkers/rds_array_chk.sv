@@ -19,6 +19,7 @@ module rds_array_chk #(
     input logic [  PES-1:0]   load_reg,
     input logic [  PES-1:0]   inject_reg,
     input logic               dir_valid_o,
+    input logic               dir_we_o,
     input logic [  PES-1:0]   pe_dir_valid,
     input logic [`RDS_PRT_W-1:0] part_o
 );
@@ -77,6 +78,8 @@ module rds_array_chk #(
   // Direction beats follow an advance
   p_dir_after_advance :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && dir_valid_o |-> c_valid_reg);
+  p_write_in_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && dir_we_o |-> dir_valid_o);
   p_dir_bytes_in_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && (pe_dir_valid != '0) && c_valid_reg |-> dir_valid_o);
@@ -102,6 +105,7 @@ bind rds_array rds_array_chk u_rds_array_chk (
     .load_reg     (load_reg),
     .inject_reg   (inject_reg),
     .dir_valid_o  (dir_valid_o),
+    .dir_we_o     (dir_we_o),
     .pe_dir_valid (pe_dir_valid),
     .part_o       (part_o)
 );

@@ -33,14 +33,14 @@ module rds_feeder_chk (
     input logic                       res_valid_i,
     input logic                       res_ready_o,
     input logic                       abort_o,
+    input logic                       flush_i,
     input logic                       commit_valid_o,
     input logic [   `RDS_CAUSE_W-1:0] commit_cause_o,
     input logic                       cmp_valid_o,
     input logic                       cmp_ready_i,
     input logic [     `RDS_RES_W-1:0] cmp_res_o,
     input logic [     `RDS_CTX_W-1:0] cmp_ctx_o,
-    input logic [                1:0] group_band,
-    input logic [                2:0] cf_count_reg
+    input logic [                1:0] group_band
 );
 
   localparam int DISPATCH_CYCLES = 64;
@@ -123,9 +123,10 @@ module rds_feeder_chk (
   ))
   else $error("rds_feeder: job changed before the core took it");
 
+  // A flush withdraws the residues of the job it ends
   a_q_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && q_valid_o && !q_ready_i |=> q_valid_o && $stable(
+    rst_n && q_valid_o && !q_ready_i && !flush_i |=> q_valid_o && $stable(
       q_sym_o
   ) && $stable(
       q_prow_o
@@ -134,7 +135,7 @@ module rds_feeder_chk (
 
   a_t_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && t_valid_o && !t_ready_i |=> t_valid_o && $stable(
+    rst_n && t_valid_o && !t_ready_i && !flush_i |=> t_valid_o && $stable(
       t_sym_o
   ))
   else $error("rds_feeder: target residue changed before the core took it");
@@ -159,11 +160,6 @@ module rds_feeder_chk (
         group_band
     );
 
-  a_result_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && res_valid_i |-> cf_count_reg != 3'd0)
-  else $error("rds_feeder: result with no started job");
-
   a_trap_record :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && cmp_valid_o && cmp_res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP &&
@@ -171,18 +167,25 @@ module rds_feeder_chk (
       cmp_ctx_o[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE)
   else $error("rds_feeder: dispatch trap completion without a cause");
 
-  // An abort and a taken result never meet, so the abort hits the oldest job
-  a_abort_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && abort_o |-> !res_valid_i && !res_ready_o && cf_count_reg != 3'd0)
-  else $error("rds_feeder: abort beside a result, or with no job started");
-
-  // A trap that commits here comes from a bad residue
+  // A trap that commits here comes from a bad residue or the store depth
   a_commit_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && commit_valid_o |->
-      commit_cause_o == `RDS_CAUSE_WINDOW || commit_cause_o == `RDS_CAUSE_AXI_READ)
+      commit_cause_o == `RDS_CAUSE_WINDOW || commit_cause_o == `RDS_CAUSE_AXI_READ ||
+      commit_cause_o == `RDS_CAUSE_TB_DEPTH)
   else $error("rds_feeder: trap committed with cause %0d", commit_cause_o);
+
+  // Every completion of a core result says that the job ran
+  a_ran_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cmp_valid_o && !cmp_ctx_o[`RDS_CTX_HELD] |-> !cmp_ctx_o[`RDS_CTX_RAN])
+  else $error("rds_feeder: completion of a job that never held its set marked as run");
+
+  // The core takes no residue in the cycle of a flush, which drops them
+  a_flush_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && flush_i |-> !(q_valid_o && q_ready_i) && !(t_valid_o && t_ready_i))
+  else $error("rds_feeder: residue taken in the cycle of a flush");
 
   // A pick is answered soon, unless it waits for a busy set
   a_disp_time :
@@ -223,12 +226,12 @@ bind rds_feeder rds_feeder_chk u_rds_feeder_chk (
     .res_valid_i   (res_valid_i),
     .res_ready_o   (res_ready_o),
     .abort_o       (abort_o),
+    .flush_i       (flush_i),
     .commit_valid_o(commit_valid_o),
     .commit_cause_o(commit_cause_o),
     .cmp_valid_o   (cmp_valid_o),
     .cmp_ready_i   (cmp_ready_i),
     .cmp_res_o     (cmp_res_o),
     .cmp_ctx_o     (cmp_ctx_o),
-    .group_band    (group_band),
-    .cf_count_reg  (cf_count_reg)
+    .group_band    (group_band)
 );

@@ -146,6 +146,14 @@ module rds_maxz_chk (
       ({abort_res, abort_fin, abort_end, abort_run} != '0) == abort_i)
   else $error("rds_maxz: abort has no single target");
 
+  // The depth cause is a trap on the first anti-diagonal past the store
+  a_depth_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && res_valid_o && res_o[`RDS_RES_DEPTH] |->
+      res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP && res_o[`RDS_RES_LAST_D_OK] &&
+      res_o[`RDS_RES_LAST_D] == `RDS_DIAG_W'(`RDS_TB_DEPTH - 1))
+  else $error("rds_maxz: depth cause with last anti-diagonal %0d", res_o[`RDS_RES_LAST_D]);
+
   a_result_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && term_o && (!res_valid_o || res_ready_i) |=>
@@ -178,6 +186,9 @@ module rds_maxz_chk (
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_end);
   c_abort_running :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_run);
+  c_depth :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rst_n && res_valid_o && res_o[`RDS_RES_DEPTH]);
 
 endmodule
 

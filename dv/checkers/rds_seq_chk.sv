@@ -20,10 +20,16 @@ module rds_seq_chk (
     input logic [      `RDS_SYM_W-1:0] t_sym_i,
     input logic                        t_bad_i,
     input logic                        abort_i,
+    input logic                        tbj_dir_i,
+    input logic                        tbj_block_i,
+    input logic                        tbw_hold_i,
+    input logic                        tbj_start_o,
+    input logic                        tbw_req_o,
+    input logic [     `RDS_DIAG_W-1:0] tbw_d_o,
     input logic [      `RDS_CMD_W-1:0] cmd_o,
     input logic                        job_start_o,
     input logic                        res_wait_i,
-    input logic [                 1:0] state_reg,
+    input logic                        state_reg,
     input logic [                 1:0] inflight_reg,
     input logic                        go,
     input logic                        accept,
@@ -37,8 +43,12 @@ module rds_seq_chk (
     input logic                        rule_down,
     input logic                        steer_wait,
     input logic                        mark,
+    input logic                        stop,
+    input logic                        left_over,
+    input logic                        flush_o,
     input logic                        mark_first,
     input logic                        trap_next_reg,
+    input logic [      `RDS_RED_W-1:0] last_red_reg,
     input logic signed [         17:0] l_reg,
     input logic signed [         17:0] lo_reg,
     input logic signed [         17:0] bottom_reg,
@@ -48,7 +58,9 @@ module rds_seq_chk (
     input logic signed [         17:0] n_reg
 );
 
-  localparam logic [1:0] STATE_RUN = 2'd1;
+  localparam logic STATE_RUN = 1'b1;
+  localparam int AW = `RDS_TB_ADDR_W;
+  localparam int DEPTH = `RDS_TB_DEPTH;
 
   // The band lies inside the matrix on the current anti-diagonal
   wire filled = (lo_reg >= 1) && (l_reg > bottom_reg);
@@ -56,17 +68,17 @@ module rds_seq_chk (
   // Properties also take the sampled rst_n, because disable iff reads the live
   // reset, which is high again at the edge that ends a reset.
 
-  // Handshakes hold until taken
+  // Handshakes hold until taken. A flush withdraws the residues of its job.
   p_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && lead_i && job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
   p_q_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && lead_i && q_valid_i && !q_ready_o |=>
+      rst_n && lead_i && q_valid_i && !q_ready_o && !flush_o |=>
       q_valid_i && $stable(q_prow_i) && $stable(q_bad_i));
   p_t_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && lead_i && t_valid_i && !t_ready_o |=>
+      rst_n && lead_i && t_valid_i && !t_ready_o && !flush_o |=>
       t_valid_i && $stable(t_sym_i) && $stable(t_bad_i));
 
   // Jobs fit the group
@@ -127,6 +139,21 @@ module rds_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && go && !accept && ((need_q && q_bad_i) || (need_t && t_bad_i)) |=> trap_next_reg);
 
+  // A job that ends early takes no more residues and flushes the ones left
+  p_end_stops_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (stop || mark) |=> state_reg != STATE_RUN);
+  p_residues_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (q_ready_o || t_ready_o) |-> state_reg == STATE_RUN && go);
+  p_flush_when_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (stop || mark) |=> flush_o == $past(left_over));
+  p_flush_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flush_o |-> $past(stop || mark));
+  p_last_takes_all :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && go && is_flush |-> !left_over);
+
   // The marker of an aborted job takes no residue and ends the run
   p_mark_takes_none :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,6 +165,65 @@ module rds_seq_chk (
   p_mark_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && mark |-> $past(abort_i));
+
+  // Traceback job and fill direction of each command, kept apart from the
+  // sequencer's own copies
+  logic tb_job_reg;
+  logic down_reg;
+  logic cmd_tb_reg;
+  logic cmd_down_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tb_job_reg <= 1'b0;
+      down_reg <= 1'b0;
+      cmd_tb_reg <= 1'b0;
+      cmd_down_reg <= 1'b0;
+    end else begin
+      if (go || mark) begin
+        cmd_tb_reg <= tb_job_reg;
+        cmd_down_reg <= down_reg;
+      end
+      if (accept) begin
+        tb_job_reg <= job_i[`RDS_JOB_TB_EN];
+        down_reg <= tbj_dir_i;
+      end
+    end
+  end
+
+  wire [`RDS_DIAG_W-1:0] cmd_d = cmd_o[`RDS_CMD_D];
+  wire [AW-1:0] cmd_row = cmd_o[`RDS_CMD_TBA];
+  wire [AW-1:0] cmd_d_row = cmd_d[AW-1:0];
+  wire cmd_write = cmd_o[`RDS_CMD_VALID] && cmd_o[`RDS_CMD_TBW];
+  wire cmd_stored = cmd_o[`RDS_CMD_VALID] && cmd_o[`RDS_CMD_REAL] && cmd_tb_reg &&
+      (int'(cmd_d) < DEPTH);
+
+  // Rows below the depth of traceback jobs are written, from the end the job fills from
+  p_write_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> cmd_write == cmd_stored);
+  p_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cmd_write |-> cmd_row == (cmd_down_reg ? ~cmd_d_row : cmd_d_row));
+
+  // Allocation handshakes
+  p_start_is_traceback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> tbj_start_o == (accept && job_i[`RDS_JOB_TB_EN]));
+  p_block_stops_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && accept && job_i[`RDS_JOB_TB_EN] |-> !tbj_block_i);
+  p_hold_stops_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tbw_req_o && tbw_hold_i |-> !go);
+  p_request_names_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && go && tbw_req_o |=> cmd_write && cmd_d == $past(tbw_d_o));
+  p_write_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && go && !tbw_req_o |=> !cmd_write);
+
+  // The first anti-diagonal past the store traps a traceback job
+  wire [`RDS_TAG_W-1:0] last_tag = last_red_reg[`RDS_RED_TAG];
+  p_depth_trap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && go && tb_job_reg && (l_reg == 18'(DEPTH + 2)) |=> last_tag[`RDS_TAG_TRAP]);
 
   // Coverage of the phases
   c_fill_two_residues :
@@ -153,6 +239,17 @@ module rds_seq_chk (
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && mark && mark_first);
   c_mark_later :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && mark && !mark_first);
+  c_write_held :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && tbw_req_o && tbw_hold_i);
+  c_start_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && job_valid_i && job_i[`RDS_JOB_TB_EN] && tbj_block_i);
+  c_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && flush_o);
+  c_flush_and_start :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && flush_o && accept);
+  c_fill_down :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && cmd_write && cmd_down_reg);
 
 endmodule
 
@@ -173,6 +270,12 @@ bind rds_seq rds_seq_chk u_rds_seq_chk (
     .t_sym_i     (t_sym_i),
     .t_bad_i     (t_bad_i),
     .abort_i     (abort_i),
+    .tbj_dir_i   (tbj_dir_i),
+    .tbj_block_i (tbj_block_i),
+    .tbw_hold_i  (tbw_hold_i),
+    .tbj_start_o (tbj_start_o),
+    .tbw_req_o   (tbw_req_o),
+    .tbw_d_o     (tbw_d_o),
     .cmd_o       (cmd_o),
     .job_start_o (job_start_o),
     .res_wait_i  (res_wait_i),
@@ -190,8 +293,12 @@ bind rds_seq rds_seq_chk u_rds_seq_chk (
     .rule_down   (rule_down),
     .steer_wait  (steer_wait),
     .mark        (mark),
+    .stop        (stop),
+    .left_over   (left_over),
+    .flush_o     (flush_o),
     .mark_first  (mark_first),
     .trap_next_reg(trap_next_reg),
+    .last_red_reg(last_red_reg),
     .l_reg       (l_reg),
     .lo_reg      (lo_reg),
     .bottom_reg  (bottom_reg),

@@ -27,7 +27,8 @@ enum {
     FIELD_LAST_D,
     FIELD_CELLS,
     FIELD_TERM_D,
-    FIELD_DIAGS
+    FIELD_DIAGS,
+    FIELD_CAUSE
 };
 
 /* Job features for the cover points */
@@ -183,6 +184,8 @@ int core_ref_field(int id, int field)
         return result->term_d;
     case FIELD_DIAGS:
         return rds_job_diags(job);
+    case FIELD_CAUSE:
+        return result->cause;
     default:
         return 0;
     }

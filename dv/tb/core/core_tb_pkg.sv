@@ -25,6 +25,7 @@ package core_tb_pkg;
     FIELD_CELLS,
     FIELD_TERM_D,
     FIELD_DIAGS,
+    FIELD_CAUSE,
     FIELD_COUNT
   } field_t;
 
@@ -184,6 +185,10 @@ package core_tb_pkg;
     int plain_last_d;
     int arrays_done;
     bit result_done;
+
+    // Fill direction taken at acceptance, and the flush of untaken residues
+    bit fill_down;
+    bit flushed;
 
     function new();
       foreach (sub[k]) sub[k] = 0;

@@ -13,6 +13,11 @@ module tb_core;
   localparam int ROW_W = `RDS_PROF_ROW_W;
   localparam int DIAG_W = `RDS_DIAG_W;
   localparam int BEAT_W = PES * 8;
+  localparam int AW = `RDS_TB_ADDR_W;
+  localparam int TB_DEPTH = `RDS_TB_DEPTH;
+
+  // Early end to the next job, from the chapter Interface, section Picking and dispatch
+  localparam int FLUSH_BOUND = 21;
 
   // Clock, reset and partition
   logic clk = 1'b0;
@@ -44,6 +49,15 @@ module tb_core;
   logic [ARRAYS-1:0] dir_valid;
   logic [ARRAYS*DIAG_W-1:0] dir_d;
   logic [ARRAYS*BEAT_W-1:0] dir_bytes;
+  logic [ARRAYS-1:0] dir_we;
+  logic [ARRAYS*AW-1:0] dir_addr;
+  logic [ARRAYS-1:0] flush;
+  logic [ARRAYS-1:0] tbj_start;
+  logic [ARRAYS-1:0] tbj_dir = '0;
+  logic [ARRAYS-1:0] tbj_block = '0;
+  logic [ARRAYS-1:0] tbw_req;
+  logic [ARRAYS*DIAG_W-1:0] tbw_d;
+  logic [ARRAYS-1:0] tbw_hold = '0;
 
   // An armed abort fires in the cycle its job is accepted
   assign abort = abort_drive | (abort_arm & job_valid & job_ready);
@@ -66,12 +80,21 @@ module tb_core;
     .t_sym_i(t_sym),
     .t_bad_i(t_bad),
     .abort_i(abort),
+    .flush_o(flush),
     .res_valid_o(res_valid),
     .res_ready_i(res_ready),
     .res_o(res_bus),
     .dir_valid_o(dir_valid),
     .dir_d_o(dir_d),
-    .dir_bytes_o(dir_bytes)
+    .dir_bytes_o(dir_bytes),
+    .dir_we_o(dir_we),
+    .dir_addr_o(dir_addr),
+    .tbj_start_o(tbj_start),
+    .tbj_dir_i(tbj_dir),
+    .tbj_block_i(tbj_block),
+    .tbw_req_o(tbw_req),
+    .tbw_d_o(tbw_d),
+    .tbw_hold_i(tbw_hold)
   );
 
   // Run settings
@@ -88,8 +111,11 @@ module tb_core;
   bit beats_on = 1'b1;
   int abort_per_mille = 0;
   int arm_request[ARRAYS];
+  int alloc_on = 1;
+  bit measure_bound = 1'b0;
   rng_t rng;
   rng_t timing;
+  rng_t alloc;
 
   // Group layout of the current partition
   bit is_leader[ARRAYS];
@@ -113,6 +139,15 @@ module tb_core;
   bit res_taking[ARRAYS];
   longint last_progress[ARRAYS];
 
+  // Per leader, the allocation unit: fill direction, block and hold
+  logic [ARRAYS-1:0] fill_dir = '0;
+  int block_left[ARRAYS];
+  int hold_left[ARRAYS];
+
+  // Per leader, the terminating beat of an early end, for the flush bound
+  longint end_beat_cycle[ARRAYS];
+  int end_beat_job[ARRAYS];
+
   // Per array, direction beats
   int beat_job[ARRAYS];
   int beat_next[ARRAYS];
@@ -132,6 +167,9 @@ module tb_core;
   logic [ARRAYS-1:0] t_bad_plan = '0;
   logic [ARRAYS-1:0] abort_drive_plan = '0;
   logic [ARRAYS-1:0] abort_arm_plan = '0;
+  logic [ARRAYS-1:0] tbj_dir_plan = '0;
+  logic [ARRAYS-1:0] tbj_block_plan = '0;
+  logic [ARRAYS-1:0] tbw_hold_plan = '0;
 
   // Bookkeeping
   longint cycle = 0;
@@ -143,6 +181,12 @@ module tb_core;
   int jobs_checked = 0;
   int beats_checked = 0;
   int aborts_sent = 0;
+  int writes_checked = 0;
+  int flushes_seen = 0;
+  int bound_count = 0;
+  int bound_min = -1;
+  int bound_max = -1;
+  int jobs_made = 0;
   longint bytes_checked = 0;
   bit engine_on = 1'b0;
   int query_buffer[MAX_LEN];
@@ -332,6 +376,9 @@ module tb_core;
       arm_request[a] = 0;
       beat_job[a] = 0;
       beat_next[a] = 0;
+      block_left[a] = 0;
+      hold_left[a] = 0;
+      end_beat_job[a] = -1;
       last_progress[a] = cycle;
     end
   endfunction
@@ -366,6 +413,7 @@ module tb_core;
     seen[FIELD_LAST_D_OK] = bundle[`RDS_RES_LAST_D_OK];
     seen[FIELD_LAST_D] = bundle[`RDS_RES_LAST_D];
     seen[FIELD_CELLS] = bundle[`RDS_RES_CELLS];
+    seen[FIELD_CAUSE] = bundle[`RDS_RES_DEPTH] ? `RDS_CAUSE_TB_DEPTH : `RDS_CAUSE_NONE;
     seen_tag = bundle[`RDS_RES_TAG];
 
     // A squashed job reports a trap and its tag, and nothing else is defined
@@ -392,6 +440,14 @@ module tb_core;
     end
     if (seen_tag != job.tag) report(job, "tag", number(job.tag), number(seen_tag));
 
+    // The depth bit stands for the depth cause, and a residue trap leaves it clear
+    begin
+      bit depth_expected = job.expect_field[FIELD_CAUSE] == `RDS_CAUSE_TB_DEPTH;
+      bit depth_seen = seen[FIELD_CAUSE] == `RDS_CAUSE_TB_DEPTH;
+      if (depth_seen != depth_expected)
+        report(job, "depth", number(depth_expected), number(depth_seen));
+    end
+
     job.result_done = 1'b1;
     jobs_checked++;
     note_cover(job);
@@ -416,6 +472,8 @@ module tb_core;
     if ((job.features & FEATURE_DIAG_TIE) != 0) cover_count["tie on anti-diagonal"]++;
     if ((job.features & FEATURE_GMAX_TIE) != 0) cover_count["tie with global maximum"]++;
     if ((job.features & FEATURE_STEERED) != 0) cover_count["steered move"]++;
+    if (job.flushed) cover_count["flushed job"]++;
+    if (job.expect_field[FIELD_CAUSE] == `RDS_CAUSE_TB_DEPTH) cover_count["depth trap"]++;
     if (job.expect_field[FIELD_TERM] == `RDS_TERM_TRAP) begin
       cover_count["trap"]++;
       if (!job.expect_field[FIELD_LAST_D_OK]) cover_count["trap on anti-diagonal 0"]++;
@@ -427,6 +485,46 @@ module tb_core;
       cover_count["bad residue never needed"]++;
       if (job.plain_term == `RDS_TERM_ZDROP) cover_count["bad residue after a Z-drop"]++;
     end
+  endfunction
+
+  // Store write of one beat: rows below the depth of traceback jobs, placed
+  // by the job's fill direction
+  function automatic void check_write(job_item job, int array, int d);
+    bit we_expected = job.traceback != 0 && d < TB_DEPTH;
+    int addr_expected = job.fill_down ? TB_DEPTH - 1 - d : d;
+    int addr_seen = dir_addr[array*AW+:AW];
+    if (dir_we[array] != we_expected)
+      report(job, $sformatf("dir_we d=%0d array %0d", d, array), number(we_expected),
+             number(dir_we[array]));
+    else if (we_expected && addr_seen != addr_expected)
+      report(job, $sformatf("dir_addr d=%0d array %0d fill %s", d, array, job.fill_down ? "down" :
+                            "up"), number(addr_expected), number(addr_seen));
+    writes_checked++;
+  endfunction
+
+  // Time the early end of a job on its leader, up to the next job's first beat
+  function automatic void note_end_beat(job_item job, int array, int d);
+    if (array != job.leader || job.aborted) return;
+    if (job.expect_field[FIELD_TERM] == `RDS_TERM_END) return;
+    if (d != job.expect_field[FIELD_TERM_D]) return;
+    end_beat_cycle[array] = cycle;
+    end_beat_job[array] = job.index;
+  endfunction
+
+  function automatic void note_start_beat(job_item job, job_item previous, int array);
+    int gap;
+    if (!measure_bound || array != job.leader || previous == null) return;
+    if (end_beat_job[array] != previous.index) return;
+    gap = int'(cycle - end_beat_cycle[array]);
+    $display("tb_core: [%0d] job %0d ended (term %0d) on anti-diagonal %0d, job %0d began %0d later",
+             cycle, previous.index, previous.expect_field[FIELD_TERM],
+             previous.expect_field[FIELD_TERM_D], job.index, gap);
+    bound_count++;
+    if (bound_min < 0 || gap < bound_min) bound_min = gap;
+    if (gap > bound_max) bound_max = gap;
+    if (gap > FLUSH_BOUND)
+      report(job, $sformatf("cycles from the end of job %0d to this job's first beat", previous.index),
+             $sformatf("at most %0d", FLUSH_BOUND), number(gap));
   endfunction
 
   // Direction beat of one array
@@ -444,11 +542,14 @@ module tb_core;
     job = accepted[leader][beat_job[array]];
 
     // Take d = 0 after a finished job as the next job; ignore run-ahead
+    // bytes, but not their store writes
     if (beat_next[array] > job.last_d) begin
       if (d != 0) begin
         if (d <= job.last_d)
           report(job, $sformatf("dir_d array %0d", array), $sformatf("above %0d", job.last_d),
                  number(d));
+        check_write(job, array, d);
+        note_end_beat(job, array, d);
         return;
       end
       if (beat_job[array] + 1 >= accepted[leader].size()) begin
@@ -457,6 +558,7 @@ module tb_core;
       end
       beat_job[array]++;
       beat_next[array] = 0;
+      note_start_beat(accepted[leader][beat_job[array]], job, array);
       job = accepted[leader][beat_job[array]];
     end else if (d == 0 && beat_next[array] > 0) begin
       report(job, $sformatf("dir_d array %0d", array), number(beat_next[array]), "0 (job cut short)");
@@ -470,34 +572,35 @@ module tb_core;
       report(job, $sformatf("dir_d array %0d", array), number(beat_next[array]), number(d));
       if (d > job.last_d) return;
     end
+    check_write(job, array, d);
+    note_end_beat(job, array, d);
 
-    // Compare every in-matrix byte of this array
-    if (job.traceback != 0) begin
-      count = core_ref_beat(job.ref_id, d, slice, beat_expect, beat_row);
-      if (trace_beats > 0) begin
-        trace_beats--;
-        $display("tb_core: [%0d] beat array %0d d=%0d job %0d", cycle, array, d, job.index);
-        for (int pe = 0; pe < PES; pe++)
-          if (beat_expect[pe] >= 0 || dir_bytes[array*BEAT_W+pe*8+:8] != 0)
-            $display("tb_core:   PE %0d row %0d expected %0d seen 0x%02h", pe, beat_row[pe],
-                     beat_expect[pe], dir_bytes[array*BEAT_W+pe*8+:8]);
-      end
-      for (int pe = 0; pe < PES; pe++) begin
-        int seen;
-        if (beat_expect[pe] < 0) continue;
-        seen = dir_bytes[array*BEAT_W+pe*8+:8];
-        if (seen != beat_expect[pe])
-          report(job, $sformatf(
-                 "dir byte d=%0d cell (%0d,%0d) array %0d PE %0d",
-                 d,
-                 beat_row[pe],
-                 d + 2 - beat_row[pe],
-                 array,
-                 pe
-                 ), $sformatf("0x%02h", beat_expect[pe]), $sformatf("0x%02h", seen));
-      end
-      bytes_checked += count;
+    // Compare every in-matrix byte of this array. The array computes the
+    // bytes of score-only jobs too.
+    count = core_ref_beat(job.ref_id, d, slice, beat_expect, beat_row);
+    if (trace_beats > 0) begin
+      trace_beats--;
+      $display("tb_core: [%0d] beat array %0d d=%0d job %0d", cycle, array, d, job.index);
+      for (int pe = 0; pe < PES; pe++)
+        if (beat_expect[pe] >= 0 || dir_bytes[array*BEAT_W+pe*8+:8] != 0)
+          $display("tb_core:   PE %0d row %0d expected %0d seen 0x%02h", pe, beat_row[pe],
+                   beat_expect[pe], dir_bytes[array*BEAT_W+pe*8+:8]);
     end
+    for (int pe = 0; pe < PES; pe++) begin
+      int seen;
+      if (beat_expect[pe] < 0) continue;
+      seen = dir_bytes[array*BEAT_W+pe*8+:8];
+      if (seen != beat_expect[pe])
+        report(job, $sformatf(
+               "dir byte d=%0d cell (%0d,%0d) array %0d PE %0d",
+               d,
+               beat_row[pe],
+               d + 2 - beat_row[pe],
+               array,
+               pe
+               ), $sformatf("0x%02h", beat_expect[pe]), $sformatf("0x%02h", seen));
+    end
+    bytes_checked += count;
     beats_checked++;
     beat_next[array] = d + 1;
     if (beat_next[array] > job.last_d) begin
@@ -537,6 +640,8 @@ module tb_core;
     logic [ARRAYS-1:0] t_bad_next;
     logic [ARRAYS-1:0] abort_drive_next;
     logic [ARRAYS-1:0] abort_arm_next;
+    logic [ARRAYS-1:0] block_next;
+    logic [ARRAYS-1:0] hold_next;
     bit in_reset = !rst_n;
 
     if (in_reset) begin
@@ -566,18 +671,36 @@ module tb_core;
       // Sample the handshakes of each slot
       for (int a = 0; a < ARRAYS; a++) begin
         if (!is_leader[a]) begin
-          if (!quiet && (job_ready[a] || q_ready[a] || t_ready[a] || res_valid[a]))
+          if (!quiet && (job_ready[a] || q_ready[a] || t_ready[a] || res_valid[a] || flush[a] ||
+              tbj_start[a] || tbw_req[a]))
             report(null, $sformatf("outputs of non-leader slot %0d", a), "idle", $sformatf(
-                   "job_ready %b q_ready %b t_ready %b res_valid %b",
+                   "job_ready %b q_ready %b t_ready %b res_valid %b flush %b tbj_start %b tbw_req %b",
                    job_ready[a],
                    q_ready[a],
                    t_ready[a],
-                   res_valid[a]
+                   res_valid[a],
+                   flush[a],
+                   tbj_start[a],
+                   tbw_req[a]
                    ));
           continue;
         end
+        if (flush[a]) take_flush(a);
+        if (tbw_req[a] && tbw_hold[a]) cover_count["hold on a store write"]++;
+        if (job_shown[a] && pending[a][0].traceback != 0 && tbj_block[a])
+          cover_count["block on a traceback job"]++;
         if (job_shown[a] && job_ready[a]) begin
           job_item job = pending[a].pop_front();
+          if (q_job[a] < accepted[a].size() || t_job[a] < accepted[a].size())
+            report(job, "residues of earlier jobs at acceptance", "none", $sformatf(
+                   "query of job %0d, target of job %0d left, no flush",
+                   q_job[a] < accepted[a].size() ? accepted[a][q_job[a]].index : -1,
+                   t_job[a] < accepted[a].size() ? accepted[a][t_job[a]].index : -1));
+          if (job.traceback != 0 && tbj_block[a])
+            report(job, "acceptance of a traceback job", "blocked", "accepted");
+          if (tbj_start[a] != (job.traceback != 0))
+            report(job, "tbj_start at acceptance", number(job.traceback != 0), number(tbj_start[a]));
+          job.fill_down = tbj_dir[a];
           if (abort_arm[a]) begin
             job.aborted = 1'b1;
             aborts_sent++;
@@ -591,7 +714,13 @@ module tb_core;
           job_shown[a] = 1'b0;
           job_gap[a] = pending[a].size() > 0 ? timing.range(0, pending[a][0].job_gap) : 0;
           last_progress[a] = cycle;
+        end else if (tbj_start[a]) begin
+          report(null, $sformatf("tbj_start of leader %0d", a), "an accepted traceback job",
+                 "no acceptance");
         end
+
+        // Flip the fill direction at each traceback start
+        if (tbj_start[a]) fill_dir[a] = !fill_dir[a];
         if (q_shown[a] && q_ready[a]) begin
           job_item job = accepted[a][q_job[a]];
           q_shown[a] = 1'b0;
@@ -625,6 +754,8 @@ module tb_core;
         if (dir_valid[b]) begin
           if (beats_on) check_beat(b);
           last_progress[leader_of[b]] = cycle;
+        end else if (dir_we[b]) begin
+          report(null, $sformatf("dir_we of array %0d", b), "only with a beat", "without one");
         end
       end
 
@@ -653,10 +784,14 @@ module tb_core;
     t_bad_next = '0;
     abort_drive_next = '0;
     abort_arm_next = '0;
+    block_next = '0;
+    hold_next = '0;
     for (int a = 0; a < ARRAYS; a++) begin
       if (!is_leader[a]) begin
         // Give ignored inputs noise, but not around a partition change
         logic [255:0] fill = quiet ? '0 : noise();
+        block_next[a] = fill[7];
+        hold_next[a] = fill[8];
         job_valid_next[a] = fill[0];
         job_bus_next[a*JOB_W+:JOB_W] = JOB_W'({fill, fill});
         q_valid_next[a] = fill[1];
@@ -681,6 +816,14 @@ module tb_core;
         job_bus_next[a*JOB_W+:JOB_W] = pack_job(pending[a][0]);
       end
       if (in_reset) continue;
+
+      // Block and hold of the allocation unit, each high now and then for a few cycles
+      if (block_left[a] == 0 && alloc_on != 0 && alloc.chance(2)) block_left[a] = alloc.range(1, 6);
+      if (hold_left[a] == 0 && alloc_on != 0 && alloc.chance(4)) hold_left[a] = alloc.range(1, 4);
+      block_next[a] = block_left[a] > 0;
+      hold_next[a] = hold_left[a] > 0;
+      if (block_left[a] > 0) block_left[a]--;
+      if (hold_left[a] > 0) hold_left[a]--;
 
       // Query and target residues of accepted jobs
       if (!q_shown[a] && q_job[a] < accepted[a].size()) begin
@@ -757,7 +900,39 @@ module tb_core;
     t_bad_plan = t_bad_next;
     abort_drive_plan = abort_drive_next;
     abort_arm_plan = abort_arm_next;
+    tbj_dir_plan = fill_dir;
+    tbj_block_plan = block_next;
+    tbw_hold_plan = hold_next;
   endtask
+
+  // A flush ends the sequences of the running job, the last one accepted.
+  // The sequencer takes none of its residues from the pulse on.
+  function automatic void take_flush(int leader);
+    job_item job;
+    bit any = 1'b0;
+    if (accepted[leader].size() == 0) begin
+      report(null, $sformatf("flush of leader %0d", leader), "a running job", "none");
+      return;
+    end
+    job = accepted[leader][accepted[leader].size()-1];
+    if (q_job[leader] < accepted[leader].size() && accepted[leader][q_job[leader]] == job) begin
+      q_job[leader]++;
+      q_pos[leader] = 0;
+      q_shown[leader] = 1'b0;
+      any = 1'b1;
+    end
+    if (t_job[leader] < accepted[leader].size() && accepted[leader][t_job[leader]] == job) begin
+      t_job[leader]++;
+      t_pos[leader] = 0;
+      t_shown[leader] = 1'b0;
+      any = 1'b1;
+    end
+    if (!any) report(job, "flush", "residues left", "none left");
+    if (job.flushed) report(job, "flush", "one", "a second");
+    job.flushed = 1'b1;
+    flushes_seen++;
+    last_progress[leader] = cycle;
+  endfunction
 
   // Sample at the falling edge and drive just after the rising edge, so no
   // simulator's ordering of same-edge events can change what is seen.
@@ -781,6 +956,9 @@ module tb_core;
     t_bad = t_bad_plan;
     abort_drive = abort_drive_plan;
     abort_arm = abort_arm_plan;
+    tbj_dir = tbj_dir_plan;
+    tbj_block = tbj_block_plan;
+    tbw_hold = tbw_hold_plan;
   end
 
   // Control steps, taken after the inputs change
@@ -834,6 +1012,7 @@ module tb_core;
     control_edge();
     rst_n = 1'b0;
     flush_all();
+    fill_dir = '0;
     part = `RDS_PART_4X64;
     layout(`RDS_PART_4X64);
     repeat (cycles) control_edge();
@@ -913,7 +1092,10 @@ module tb_core;
     job.zdrop_en = job.mode != `RDS_MODE_GLOBAL && rng.chance(40);
     job.zdrop = rng.chance(50) ? rng.range(0, 30) : rng.range(30, 600);
     job.bonus = rng.chance(50) ? 0 : rng.range(0, 200);
-    job.traceback = 1;
+
+    // Every fourth random job is score-only, which writes no store row
+    job.traceback = (jobs_made % 4) != 3;
+    jobs_made++;
 
     // Lengths: short, independent, similar, or one 10% longer than the other
     shape = rng.below(10);
@@ -1375,6 +1557,157 @@ module tb_core;
     end
   endtask
 
+  // Long DNA job on related sequences
+  function automatic job_item long_job(int width, string name, int mode, int m, int n);
+    job_item job = new();
+    job.name = name;
+    job.mode = mode;
+    job.alphabet = `RDS_ALPHA_DNA2;
+    job.width = width;
+    job.set_simple(2, -4);
+    job.q1 = 4;
+    job.e1 = 2;
+    job.q2 = 24;
+    job.e2 = 1;
+    job.traceback = 1;
+    job.m = m;
+    job.n = n;
+    job.query = new[m];
+    foreach (job.query[k]) job.query[k] = rng.below(4);
+    mutate(job, 4, n);
+    hold_profile(job, 1);
+    return job;
+  endfunction
+
+  function automatic bit zdrop_try(job_item job, int base[], int rows, int zdrop, int d);
+    int id;
+    bit hit;
+    foreach (job.query[k]) job.query[k] = k < rows ? base[k] : 0;
+    foreach (job.target[k]) job.target[k] = k < rows ? base[k] : 1;
+    job.zdrop = zdrop;
+    id = model_run(job);
+    hit = core_ref_field(id, FIELD_TERM) == `RDS_TERM_ZDROP && core_ref_field(id, FIELD_LAST_D) == d;
+    core_ref_free(id);
+    return hit;
+  endfunction
+
+  // Z-drop exactly on anti-diagonal d. The sequences are equal up to some row
+  // and never match after it, so the score falls from anti-diagonal 2*rows - 2
+  // on, and the threshold sets how many anti-diagonals later Z-drop fires.
+  function automatic job_item zdrop_at(int width, int d);
+    job_item job = long_job(width, $sformatf("depth_zdrop_%0d", d), `RDS_MODE_EXTEND, 4300, 4300);
+    int base[] = new[job.m];
+    int zdrops[4] = '{5, 7, 8, 9};
+    foreach (base[k]) base[k] = job.query[k];
+    job.target = new[job.n];
+    job.zdrop_en = 1;
+    for (int offset = 3; offset <= 6; offset++)
+      if ((d + 2 - offset) % 2 == 0 &&
+          zdrop_try(job, base, (d + 2 - offset) / 2, zdrops[offset-3], d))
+        return job;
+    for (int rows = (d - 20) / 2; rows <= d / 2; rows++)
+      for (int zdrop = 5; zdrop <= 16; zdrop++) if (zdrop_try(job, base, rows, zdrop, d)) return job;
+    finish_fail($sformatf("no job Z-drops on anti-diagonal %0d", d));
+    return null;
+  endfunction
+
+  // Long job with a bad residue first needed on anti-diagonal d
+  function automatic job_item long_bad_job(int width, string name, int d);
+    job_item job = long_job(width, name, `RDS_MODE_GLOBAL, 4200, 4200);
+    int id = model_run(job);
+    bit row;
+    int index;
+    if (!find_need(id, job, d, row, index))
+      finish_fail($sformatf("no residue is first needed on anti-diagonal %0d", d));
+    core_ref_free(id);
+    job.q_bad = new[job.m];
+    job.t_bad = new[job.n];
+    if (row) job.q_bad[index-1] = 1'b1;
+    else job.t_bad[index-1] = 1'b1;
+    return job;
+  endfunction
+
+  // Short traceback job, to turn the fill direction of the jobs after it
+  function automatic job_item turn_job(int width);
+    job_item job = random_job(width);
+    job.name = "turn";
+    job.traceback = 1;
+    return job;
+  endfunction
+
+  // Jobs at the depth of the traceback store, then the flush bound
+  task automatic test_depth();
+    int last = TB_DEPTH - 1;
+    int saved_holds = holds;
+    int saved_alloc = alloc_on;
+
+    // Z-drop on each of the last six stored anti-diagonals, in both fill
+    // directions: leader 1 starts with the other direction
+    set_partition(`RDS_PART_4X64);
+    add_job(turn_job(64), 1);
+    for (int d = TB_DEPTH - 6; d < TB_DEPTH; d++) begin
+      add_job(zdrop_at(64, d), 0);
+      add_job(zdrop_at(64, d), 1);
+    end
+
+    // The last stored anti-diagonal completes and the next one traps, in
+    // both directions, also with a residue trap on the same or an earlier
+    // anti-diagonal, and a score-only job runs past the depth
+    add_job(long_job(64, "depth_last_stored", `RDS_MODE_GLOBAL, 4096, last + 2 - 4096), 2);
+    add_job(long_job(64, "depth_first_unstored", `RDS_MODE_GLOBAL, 4097, last + 3 - 4097), 2);
+    add_job(long_bad_job(64, "depth_and_bad_residue", TB_DEPTH), 2);
+    begin
+      job_item job = long_job(64, "depth_score_only", `RDS_MODE_EXTEND, 4300, 4300);
+      job.traceback = 0;
+      add_job(job, 2);
+    end
+    add_job(long_job(64, "depth_first_unstored", `RDS_MODE_GLOBAL, 4000, last + 3 - 4000), 3);
+    add_job(long_job(64, "depth_last_stored", `RDS_MODE_LOCAL, 4100, last + 2 - 4100), 3);
+    add_job(long_bad_job(64, "bad_residue_before_depth", last), 3);
+    add_job(long_job(64, "depth_long", `RDS_MODE_LOCAL, 4300, 4300), 3);
+    run_phase("depth 4x64");
+
+    // The same edge on a group of four arrays
+    set_partition(`RDS_PART_1X256);
+    add_job(long_job(256, "depth_last_stored", `RDS_MODE_GLOBAL, 4096, last + 2 - 4096), 0);
+    add_job(long_job(256, "depth_first_unstored", `RDS_MODE_GLOBAL, 4097, last + 3 - 4097), 0);
+    add_job(zdrop_at(256, last), 0);
+    run_phase("depth 1x256");
+
+    // Early ends back to back, with nothing else holding the next job
+    holds = 0;
+    alloc_on = 0;
+    measure_bound = 1'b1;
+    set_partition(`RDS_PART_4X64);
+    for (int a = 0; a < ARRAYS; a++) begin
+      for (int k = 0; k < 4; k++) begin
+        int id;
+        int z;
+        job_item job = zdrop_job(64, "bound_zdrop", id, z);
+        core_ref_free(id);
+        hold_profile(job, 0);
+        add_job(job, a);
+        job = one_bad_job("bound_trap", 64, k % 3, 200, 210, k[0], 60 + 10 * k);
+        hold_profile(job, 0);
+        add_job(job, a);
+      end
+      add_job(random_job(64), a);
+    end
+    run_phase("flush bound");
+    measure_bound = 1'b0;
+    holds = saved_holds;
+    alloc_on = saved_alloc;
+    if (bound_count == 0) report(null, "flush bound", "measured", "no early end followed by a job");
+    $display("tb_core: flush bound over %0d early ends: %0d to %0d cycles, limit %0d", bound_count,
+             bound_min, bound_max, FLUSH_BOUND);
+
+    // Each case of the store edge must be reached
+    begin
+      string points[3] = '{"depth trap", "flushed job", "zdrop fired"};
+      foreach (points[k]) if (!cover_count.exists(points[k])) report(null, "cover", points[k], "none");
+    end
+  endtask
+
   initial begin
     string seed_text;
     if (!$value$plusargs("test=%s", test_name)) test_name = "core_random_64";
@@ -1386,10 +1719,12 @@ module tb_core;
     void'($value$plusargs("max_len=%d", max_len));
     void'($value$plusargs("holds=%d", holds));
     void'($value$plusargs("trace_beats=%d", trace_beats));
+    void'($value$plusargs("alloc=%d", alloc_on));
     // Draw job contents and handshake timing from separate streams, so that
     // every simulator runs the same jobs
     rng = new(seed_of(seed_name));
     timing = new(seed_of({seed_name, "/timing"}));
+    alloc = new(seed_of({seed_name, "/alloc"}));
     $display("tb_core: test %s, seed %s", test_name, seed_name);
 
     // Reset with the first jobs already offered
@@ -1398,38 +1733,45 @@ module tb_core;
     engine_on = 1'b1;
     repeat (5) control_edge();
 
+    // Run each test in a fork of its own, which Verilator builds as a coroutine of
+    // its own. With every test in one coroutine, that one C++ file took more than
+    // five minutes to compile.
     case (test_name)
-      "core_random_64": begin
+      "core_random_64": fork begin
         add_random_jobs(jobs_per_leader > 0 ? jobs_per_leader : 16);
         release_reset();
         run_phase("4x64");
-      end
-      "core_random_128": begin
+      end join
+      "core_random_128": fork begin
         release_reset();
         test_random(`RDS_PART_2X128, jobs_per_leader > 0 ? jobs_per_leader : 10, "2x128");
         test_random(`RDS_PART_128_64_64, jobs_per_leader > 0 ? jobs_per_leader : 5, "128+64+64");
         test_random(`RDS_PART_64_64_128, jobs_per_leader > 0 ? jobs_per_leader : 5, "64+64+128");
-      end
-      "core_random_256": begin
+      end join
+      "core_random_256": fork begin
         release_reset();
         test_random(`RDS_PART_1X256, jobs_per_leader > 0 ? jobs_per_leader : 8, "1x256");
-      end
-      "core_directed": begin
+      end join
+      "core_directed": fork begin
         test_directed();
-      end
-      "core_reset_mid": begin
+      end join
+      "core_reset_mid": fork begin
         add_random_jobs(1);
         release_reset();
         test_reset_mid();
-      end
-      "core_trap_random": begin
+      end join
+      "core_trap_random": fork begin
         release_reset();
         test_trap(1'b0);
-      end
-      "core_trap_directed": begin
+      end join
+      "core_trap_directed": fork begin
         release_reset();
         test_trap(1'b1);
-      end
+      end join
+      "core_tb_depth": fork begin
+        release_reset();
+        test_depth();
+      end join
       default: finish_fail({"unknown test ", test_name});
     endcase
 
@@ -1438,6 +1780,7 @@ module tb_core;
     if (errors > 0) finish_fail("mismatches");
     $display("tb_core: %0d jobs, %0d beats, %0d direction bytes checked in %0d cycles", jobs_checked,
              beats_checked, bytes_checked, cycle);
+    $display("tb_core: %0d store writes checked, %0d flushes", writes_checked, flushes_seen);
     $display("tb_core: PASS test=%s seed=%s", test_name, seed_name);
     $finish;
   end

@@ -208,6 +208,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_trap_tests.svh"
   `include "tb_top_reg_tests.svh"
+  `include "tb_top_tb_tests.svh"
 
   initial begin
     int poll_gap;
@@ -228,24 +229,99 @@ module tb_top;
     sw.bus.idle();
     $display("tb_top: test %s, seed %s", test_name, seed_name);
 
+    // Run each test in a fork of its own, which Verilator builds as a coroutine of
+    // its own, so that no one C++ function holds every test
     case (test_name)
-      "top_one_queue": test_one_queue();
-      "top_publish": test_publish();
-      "top_full_ring": test_full_ring();
-      "top_doorbell_race": test_doorbell_race();
-      "top_reset_mid": test_reset_mid();
-      "top_random_16q": test_random_16q();
-      "top_util_4x64": test_util(jobs_wanted > 0 ? jobs_wanted : 120);
-      "top_util_4x64_short": test_util(jobs_wanted > 0 ? jobs_wanted : 12);
-      "top_trap_desc": test_trap_desc();
-      "top_trap_window": test_trap_window();
-      "top_read_error": test_read_error();
-      "top_cpl_write_error": test_cpl_write_error();
-      "top_squash_older_job": test_squash_older_job();
-      "top_publish_busy": test_publish_busy();
-      "top_width_park": test_width_park();
-      "top_reset_values": test_reset_values();
-      "top_irq_coalesce": test_irq_coalesce();
+      "top_one_queue": fork
+        test_one_queue();
+      join
+      "top_publish": fork
+        test_publish();
+      join
+      "top_full_ring": fork
+        test_full_ring();
+      join
+      "top_doorbell_race": fork
+        test_doorbell_race();
+      join
+      "top_reset_mid": fork
+        test_reset_mid();
+      join
+      "top_random_16q": fork
+        test_random_16q();
+      join
+      "top_util_4x64": fork
+        test_util(jobs_wanted > 0 ? jobs_wanted : 120);
+      join
+      "top_util_4x64_short": fork
+        test_util(jobs_wanted > 0 ? jobs_wanted : 12);
+      join
+      "top_trap_desc": fork
+        test_trap_desc();
+      join
+      "top_trap_window": fork
+        test_trap_window();
+      join
+      "top_read_error": fork
+        test_read_error();
+      join
+      "top_cpl_write_error": fork
+        test_cpl_write_error();
+      join
+      "top_squash_older_job": fork
+        test_squash_older_job();
+      join
+      "top_publish_busy": fork
+        test_publish_busy();
+      join
+      "top_width_park": fork
+        test_width_park();
+      join
+      "top_reset_values": fork
+        test_reset_values();
+      join
+      "top_irq_coalesce": fork
+        test_irq_coalesce();
+      join
+      "top_tb_part_2x128": fork
+        test_tb_partition(`RDS_PART_2X128);
+      join
+      "top_tb_part_64_64_128": fork
+        test_tb_partition(`RDS_PART_64_64_128);
+      join
+      "top_tb_part_128_64_64": fork
+        test_tb_partition(`RDS_PART_128_64_64);
+      join
+      "top_tb_part_1x256": fork
+        test_tb_partition(`RDS_PART_1X256);
+      join
+      "top_tb_store_interlock": fork
+        test_tb_store_interlock();
+      join
+      "top_tb_depth_edge": fork
+        test_tb_depth_edge();
+      join
+      "top_tb_result_overflow": fork
+        test_tb_result_overflow();
+      join
+      "top_tb_write_error": fork
+        test_tb_write_error();
+      join
+      "top_tb_directed": fork
+        test_tb_directed();
+      join
+      "top_util_4x64_tb": fork
+        test_util_load("4x64 traceback", `RDS_PART_4X64, jobs_wanted > 0 ? jobs_wanted : 120, 1000,
+                       6000, 0, 1'b0, 1'b1, 85);
+      join
+      "top_util_1x256": fork
+        test_util_load("1x256 score only", `RDS_PART_1X256, jobs_wanted > 0 ? jobs_wanted : 32,
+                       2100, 4000, 4000, 1'b1, 1'b0, 80);
+      join
+      "top_util_1x256_tb": fork
+        test_util_load("1x256 traceback", `RDS_PART_1X256, jobs_wanted > 0 ? jobs_wanted : 32, 2100,
+                       4000, 4000, 1'b1, 1'b1, 80);
+      join
       default: report.fail({"unknown test ", test_name});
     endcase
 

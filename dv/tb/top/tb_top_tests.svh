@@ -389,39 +389,46 @@
     sw.check_statistics("doorbell race");
   endtask
 
-  // Reset in mid-traffic, with accesses in the first cycle after it
-  task automatic reset_with_access(int length);
-    logic [31:0] enable_value = 32'h0001_A5A5;
+  // Reset in mid-traffic, with a doorbell and a read in the first cycle after it
+  task automatic reset_with_access(int length, int bell_queue, int bell_count);
     sw.bus.idle();
     @(posedge clk);
     axil.rst_n <= 1'b0;
+
+    // Write the rung descriptors while rst_n is low, so that they are in their
+    // slots before DESC_PROD moves. Their expectations wait for the publish.
+    sw.forget_jobs();
+    for (int k = 0; k < bell_count; k++) sw.enqueue(short_dna_job(bell_queue, 0, 10, 60), 1'b1);
     repeat (length) @(posedge clk);
+
+    // Ring and read in the first cycle with rst_n high
     axil.rst_n <= 1'b1;
-    axil.awaddr <= `RDS_REG_IRQ_ENABLE;
-    axil.wdata <= enable_value;
+    axil.awaddr <= queue_reg(bell_queue, `RDS_QREG_DESC_PROD);
+    axil.wdata <= 32'(bell_count);
     axil.awvalid <= 1'b1;
     axil.wvalid <= 1'b1;
     axil.araddr <= `RDS_REG_ID;
     axil.arvalid <= 1'b1;
     @(posedge clk);
     if (!(axil.awready && axil.wready))
-      record_error("write not accepted in the first cycle after reset");
+      record_error("doorbell not accepted in the first cycle after reset");
     if (!axil.arready) record_error("read not accepted in the first cycle after reset");
     axil.awvalid <= 1'b0;
     axil.wvalid <= 1'b0;
     axil.arvalid <= 1'b0;
+    sw.rung_index[bell_queue] = bell_count;
     @(posedge clk);
-    if (!axil.bvalid) record_error("no write response after the first-cycle write");
+    if (!axil.bvalid) record_error("no write response after the first-cycle doorbell");
     if (!axil.rvalid || axil.rdata != `RDS_ID_VALUE)
       record_error($sformatf("first-cycle read of ID returned valid %0d data 0x%08h",
                              axil.rvalid, axil.rdata));
     @(posedge clk);
-    sw.forget_jobs();
-    sw.bus.check(`RDS_REG_IRQ_ENABLE, 32'hFFFF_FFFF, enable_value & 32'h1FFFF,
-               "first-cycle write");
+    $display("tb_top: doorbell of queue %0d to %0d in the first cycle after reset", bell_queue,
+             bell_count);
   endtask
 
-  task automatic check_reset_values();
+  // Reset values, with DESC_PROD of the queue rung after the reset
+  task automatic check_reset_values(int bell_queue, int bell_count);
     sw.bus.check(`RDS_REG_CTRL, 32'hFFFF_FFFF, 32'h0, "CTRL");
     sw.bus.check(`RDS_REG_STATUS, 32'hF1, 32'h1, "STATUS");
     sw.bus.check(`RDS_REG_PARTITION, 32'h7, 32'h0, "PARTITION");
@@ -439,7 +446,8 @@
     for (int q = 0; q < QUEUES; q++) begin
       sw.bus.check(queue_reg(q, `RDS_QREG_DESC_BASE_LO), 32'hFFFF_FFFF, 32'h0, "DESC_BASE_LO");
       sw.bus.check(queue_reg(q, `RDS_QREG_RING_SIZE), 32'hF0F, 32'h0, "RING_SIZE");
-      sw.bus.check(queue_reg(q, `RDS_QREG_DESC_PROD), 32'hFFFF, 32'h0, "DESC_PROD");
+      sw.bus.check(queue_reg(q, `RDS_QREG_DESC_PROD), 32'hFFFF, q == bell_queue ? bell_count : 0,
+                   "DESC_PROD");
       sw.bus.check(queue_reg(q, `RDS_QREG_FETCH), 32'hFFFF_FFFF, 32'h0, "FETCH");
       sw.bus.check(queue_reg(q, `RDS_QREG_CPL_PROD), 32'hFFFF, 32'h0, "CPL_PROD");
       sw.bus.check(queue_reg(q, `RDS_QREG_CPL_CONS), 32'hFFFF, 32'h0, "CPL_CONS");
@@ -453,12 +461,26 @@
   task automatic test_reset_mid();
     int count = jobs_wanted > 0 ? jobs_wanted : 4;
     int lengths[2] = '{1, 3};
+    int bell_queue = -1;
     sw.bring_up();
     for (int round = 0; round < 3; round++) begin
       int wait_cycles = rng.range(200, 1200);
+      int bell_count = rng.range(1, 4);
       publish_standard_sets();
+
+      // The jobs rung after the last reset run once their queue is enabled
+      if (bell_queue >= 0)
+        for (int k = 0; k < sw.pending[bell_queue].size(); k++)
+        sw.expect_job(sw.pending[bell_queue][k]);
       for (int q = 0; q < 8; q++) sw.queue_setup(q, 3, 2, q % ARRAYS);
       sw.start_pollers();
+
+      // Finish the rung jobs before the next doorbell, which would fetch them too
+      if (sw.jobs_outstanding > 0) begin
+        sw.watchdog_on = 1'b1;
+        sw.note_progress();
+        sw.drain("jobs rung in the first cycle after reset");
+      end
       start_submitters(0, 7, count, 150, 50);
       if (round == 2) begin
         wait_submitters();
@@ -478,8 +500,9 @@
                sw.jobs_outstanding, axil.cycle);
       if (sw.jobs_outstanding == 0) record_error("no job in flight at the reset");
       sw.watchdog_on = 1'b0;
-      reset_with_access(lengths[round]);
-      check_reset_values();
+      bell_queue = rng.below(8);
+      reset_with_access(lengths[round], bell_queue, bell_count);
+      check_reset_values(bell_queue, bell_count);
       sw.bus.write(`RDS_REG_CTRL, 32'h1);
     end
   endtask

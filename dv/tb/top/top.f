@@ -7,8 +7,15 @@ dv/checkers/rds_seq_chk.sv
 dv/checkers/rds_chain_chk.sv
 dv/checkers/rds_maxz_chk.sv
 dv/checkers/rds_feeder_chk.sv
+dv/checkers/rds_feeder_slots_chk.sv
+dv/checkers/rds_fifo_chk.sv
 dv/checkers/rds_profile_chk.sv
 dv/checkers/rds_rdma_chk.sv
 dv/checkers/rds_qmgr_chk.sv
 dv/checkers/rds_wrback_chk.sv
+dv/checkers/rds_tbstore_chk.sv
+dv/checkers/rds_tballoc_chk.sv
+dv/checkers/rds_tbeng_chk.sv
+dv/checkers/rds_tbwalk_chk.sv
+dv/checkers/rds_tbpack_chk.sv
 -f dv/tb/top/tb_top.f
