@@ -209,6 +209,7 @@ module tb_top;
   `include "tb_top_trap_tests.svh"
   `include "tb_top_reg_tests.svh"
   `include "tb_top_tb_tests.svh"
+  `include "tb_top_trap2_tests.svh"
 
   initial begin
     int poll_gap;
@@ -321,6 +322,18 @@ module tb_top;
       "top_util_1x256_tb": fork
         test_util_load("1x256 traceback", `RDS_PART_1X256, jobs_wanted > 0 ? jobs_wanted : 32, 2100,
                        4000, 4000, 1'b1, 1'b1, 80);
+      join
+      "top_trap_latency": fork
+        test_trap_latency();
+      join
+      "top_trap_isolation": fork
+        test_trap_isolation();
+      join
+      "top_trap_chained": fork
+        test_trap_chained();
+      join
+      "top_flush": fork
+        test_flush();
       join
       default: report.fail({"unknown test ", test_name});
     endcase
