@@ -77,9 +77,10 @@ is not yet in the suite is marked "not yet written" until it lands.
      - serious
      - The store drops writes for anti-diagonals above 8,191 in both fill
        directions.
-     - Store checker assertion, jobs in both directions that Z-drop at 8,186
-       to 8,191, and a job that overflows on the last stored anti-diagonal
-       (not yet written)
+     - The store and allocation checkers (no write at or past the depth, no
+       write on an unread row), core_tb_depth and top_tb_depth_edge (jobs in
+       both directions that Z-drop at 8,186 to 8,191, a job whose last
+       anti-diagonal is 8,191 and one that needs 8,192)
    * - 6
      - The next descriptor of a queue is being fetched when the queue's
        running job traps. Nothing cancels the fetch, so the job dispatches
@@ -103,9 +104,12 @@ is not yet in the suite is marked "not yet written" until it lands.
        that record has returned OKAY. A failed completion record goes to the
        queue's trap registers and raises the interrupt. The fault point of a
        write error is its response.
-     - top_cpl_write_error (SLVERR on a completion record). SLVERR on a
-       record burst waits for traceback, and the proof that no result write
-       happens past a trap point is not yet written
+     - top_cpl_write_error (SLVERR on a completion record),
+       top_tb_write_error and tbeng_write_error (SLVERR on a record burst),
+       and the result writer's checker (no record header of a queue before
+       its completion producer index reaches the job, none after the job's
+       error response). The proof that no result write happens past a trap
+       point is not yet written
    * - 8
      - Software resumes a queue whose trap record still waits behind an
        earlier job's walk. The re-run job shares the ring slot of the trapped
@@ -115,8 +119,8 @@ is not yet in the suite is marked "not yet written" until it lands.
        Completion slots follow a per-queue sequence number, so a re-run takes
        a new slot. A queue reset squashes its jobs in flight first.
      - top_trap_desc (commands written in idle, running, halting and
-       halted), completion_order. Halting with a walk in flight waits for
-       traceback
+       halted), completion_order. Halting with a walk in flight is not yet
+       tested
    * - 9
      - Job k of a queue walks an 8,000 anti-diagonal traceback while job k+1
        traps at anti-diagonal 5. In ring order its record waits about 4,100
@@ -125,7 +129,7 @@ is not yet in the suite is marked "not yet written" until it lands.
      - A trap record is written into its reserved slot as soon as the trap
        commits. The producer index and the interrupt still advance in order.
      - Trap latency for each cause with an earlier job of the queue still
-       walking (not yet written, needs traceback)
+       walking (not yet written)
    * - 10
      - Software stops reading completions. Without a consumer index the ring
        wraps and completions are lost, and stalling the writer would block the
@@ -153,9 +157,8 @@ is not yet in the suite is marked "not yet written" until it lands.
      - Each array streams its own store rows in descending order, two per
        cycle from its parity banks, and forwards only the bytes near the
        walk's row. The step loop reads a local window.
-     - Chained 256 utilization with traceback on jobs of at least 4,000
-       anti-diagonals, traceback engine walk speed test (not yet written,
-       needs traceback)
+     - top_util_1x256_tb in ``make util`` (94.1% on jobs of at least 4,000
+       anti-diagonals) and tbeng_speed (two anti-diagonals a cycle)
    * - 13
      - The PE loop written as sums, then maximum, then differences, then gap
        updates takes about 3 to 5 ns at the slow corner, against 2.083 ns.

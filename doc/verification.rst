@@ -60,6 +60,28 @@ Levels
        ``top_trap_window``, ``top_read_error``, ``top_cpl_write_error``,
        ``top_squash_older_job``) also check the queue state, trap registers,
        FETCH, CPL_PROD, the interrupt and the statistics.
+   * - Traceback units
+     - ``tbstore_windows``, ``tbstore_meet``, ``tbstore_interlock`` and
+       their reduced-depth forms: the store and allocation unit, every read
+       window at every width and position, a write and a read meeting on one
+       macro, and the interlock under a mock sequencer and engine.
+       ``tbeng_*``: the engine against the model's walk, with the store and
+       the result writer emulated, in every mode, both gap pieces, ties,
+       leading gaps, local starts in the middle, widths 64 to 256, the empty
+       alignment, result overflow, write errors, squashes and walk speed.
+   * - Traceback, top level
+     - ``top_tb_*`` and ``top_random_16q_tb``: operation records in memory,
+       OP_COUNT, FIRST and the start cell against the model, in every
+       partition, both fill directions with the store interlock, the depth
+       limit at 8,191 and 8,192, result overflow by one record and a write
+       error on a record burst. ``core_tb_depth`` checks the depth trap and
+       the store writes at the core.
+   * - Traps at the top level
+     - ``top_trap_isolation`` (a trap on one queue while 15 others run,
+       recovered by resume, skip and reset), ``top_trap_chained`` (every cause
+       in 2x128 and 1x256), ``top_trap_latency`` (cycles from each cause's
+       fault point to the trap record's last beat) and ``top_flush`` (start
+       of the next job after an early termination).
 
 Directed cases
 --------------
