@@ -90,8 +90,9 @@ synth:
 model:
 	@$(MAKE) -C dv/model
 
+# Mutant runs only need the kill, so their tests run in the simulator alone
 mutants:
-	@dv/mutants/run.sh --enabled dv/mutants/enabled.list
+	@TEST_ENGINE=simulator dv/mutants/run.sh --enabled dv/mutants/enabled.list
 
 versions:
 	@$(TOOL_VERSIONS) && verilator --version && slang --version | head -n 1 && sby --version && yosys -V

@@ -42,10 +42,10 @@ Levels
        error marks and bandwidth at 200-cycle latency.
    * - Alignment core
      - ``core_random_64``, ``core_random_128``, ``core_random_256``,
-       ``core_directed``, ``core_reset_mid``: jobs through ``rds_core`` in
-       every partition, with random holds. Every result field and every
-       direction byte of every in-band cell up to termination are compared
-       with the model.
+       ``core_directed``, ``core_reset_mid``, ``core_random_init``: jobs
+       through ``rds_core`` in every partition, with random holds. Every
+       result field and every direction byte of every in-band cell up to
+       termination are compared with the model.
    * - Core traps
      - ``core_trap_random``, ``core_trap_directed``: bad residues at random
        rows and columns in every mode and width, a trap on anti-diagonal 0
@@ -116,7 +116,8 @@ The corner cases of the requirements run in these tests.
      - top_full_ring
    * - a doorbell racing the descriptor fetch
      - top_doorbell_race
-   * - reset in mid-traffic, then an access in the first cycle after it
+   * - reset in mid-traffic, then a job offer (core) or a doorbell and a
+       register read (top level) in the first cycle after it
      - core_reset_mid, top_reset_mid
    * - a parameter set published while a job using it dispatches, memory at
        about 10 cycles
@@ -125,6 +126,138 @@ The corner cases of the requirements run in these tests.
      - top_width_park
    * - a squash of a younger job while the older job streams
      - top_squash_older_job
+
+Simulators
+----------
+
+Every ``sim`` test runs in the simulator. A line of the test list with
+``engines=simulator,verilator`` also runs the test in Verilator once the
+simulator has passed it, and ``make coverage`` runs every ``sim`` test in
+Verilator alone. ``make mutants`` runs its tests in the simulator alone,
+because a kill needs only one engine.
+
+The runner builds one Verilator model for each testbench, that is for each
+file list, top and set of C sources. It starts these builds at the beginning
+of the run, beside the simulator tests, and every test of the testbench then
+runs the same binary with its own plusargs in its own folder. Options that
+only the Verilator build takes go in ``LIST_verilator.f`` beside the
+testbench's file list. The core and top-level testbenches give
+``--output-groups 0`` there, so that each C++ file compiles by itself, and
+``--output-split-cfuncs 2000``, so that no C++ function grows past 2,000
+statements.
+
+These tests run in both engines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Testbench
+     - Tests
+   * - PE
+     - ``pe_random``
+   * - Read DMA
+     - ``rdma_quiet_harbour``, ``rdma_slow_tide``, ``rdma_full_sail``
+   * - Alignment core
+     - ``core_random_64``, ``core_directed``, ``core_random_init``
+   * - Top level
+     - ``top_one_queue``, ``top_random_16q``, ``top_random_init``
+   * - Traceback units
+     - ``tbstore_*``, ``tbeng_*``
+
+Build and run times
+~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the 8-core machine with both builds
+running at once while other jobs kept its load average between 10 and 25. The
+CPU time of a build adds up every process of it. Each run time is the
+wall-clock time of one test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 20 17 17
+
+   * - Testbench
+     - Verilator build
+     - Test
+     - Simulator run
+     - Verilator run
+   * - Alignment core
+     - 574 s, of which 70 s in Verilator itself, 1,076 s of CPU, 71 MB of
+       C++
+     - ``core_random_64``
+     - 15.5 s
+     - 3.9 s
+   * -
+     -
+     - ``core_directed``
+     - 14.9 s
+     - 2.7 s
+   * -
+     -
+     - ``core_random_init``
+     - 12.4 s
+     - 1.5 s
+   * - Top level
+     - 1,073 s, of which 343 s in Verilator itself, 2,401 s of CPU, 113 MB
+       of C++
+     - ``top_one_queue``
+     - 40.2 s
+     - 7.2 s
+   * -
+     -
+     - ``top_random_16q``
+     - 64.1 s
+     - 10.6 s
+   * -
+     -
+     - ``top_random_init``
+     - 45.1 s
+     - 7.0 s
+
+The top-level build alone takes longer than the ten minutes that continuous
+integration aims at. Its Verilator step (343 s) runs mostly on one thread, and
+the whole build needs 2,401 s of CPU.
+
+The model is flat. Before the changes described next, the core build had not
+finished after 600 s at a load average near 130.
+
+The testbench code used to dominate its compile. Every test task of a
+testbench was inlined into one coroutine, and that one C++ file of the core
+testbench took 341 s of CPU at ``-O1``. Both testbenches therefore
+start each test in a fork of its own, which Verilator builds as a coroutine of
+its own, and the largest test file of the core testbench now takes about 80 s
+at ``-O2``. In the top level the register updates of the traceback store's
+macro models formed one function of 30,000 lines, whose file alone had taken
+46 minutes of CPU when its build was stopped. ``--output-split-cfuncs 2000``
+splits such functions. Hierarchical verilation was tried and is not used:
+
+- With ``rds_pe`` as a hierarchical block the core testbench built, but the
+  PE checker's ``direction_only_for_normal`` failed at ``g_pe[1]`` of an
+  array after 145 cycles of ``core_random_64``, which the simulator and the
+  flat model pass.
+- With ``rds_array`` as the block, the parallel build ran the block's
+  Verilator step twice at once, and a compile of the block then stopped on
+  an invalid precompiled header.
+- The top-level testbench cannot have hierarchical blocks at all, because
+  its package holds timed tasks (Verilator stops with ``Unsupported:
+  --lib-create with --timing and delays``).
+
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+``core_random_init`` and ``top_random_init`` start from random register
+values (``random_init=rds_core`` and ``random_init=rds_top``) and then run
+random jobs against the model as ``core_random_64`` and ``top_random_16q``
+do. The reset must then bring every control register to its reset value,
+and no RAM word may be read before it is written. In the simulator
+only the named module and everything below it start from random two-state
+values. In Verilator every four-state variable of the model starts random
+(``+verilator+rand+reset+2``), the testbench's included, while ``int`` and
+``bit`` variables start at 0. The runner takes a seed name such as
+``seed=seed_core_random_init`` and hashes it (FNV-1a) to the number that the
+tools take, and the testbench draws its jobs from the same name
+(``+seed=seed_core_random_init``).
 
 Cover points
 ------------

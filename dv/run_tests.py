@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import shlex
 import shutil
@@ -123,6 +124,26 @@ def run_command(command, log, timeout, cwd=ROOT):
         return None
 
 
+def run_command_timed(command, log, timeout, cwd=ROOT):
+    """Run a command as run_command does, and return its exit status and the CPU seconds of its tree."""
+    log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+    log.flush()
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL, start_new_session=True)
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\nwall-clock time-out after {timeout} s\n")
+            return None, 0.0
+        time.sleep(0.5)
+
+
 def svdpi_include():
     verilator_root = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
                                     capture_output=True, text=True).stdout.strip()
@@ -159,6 +180,106 @@ def build_dpi(test, work, log, timeout):
     return objects + archives + shared, libraries
 
 
+def verilator_options_file(list_file):
+    """Extra Verilator options of a testbench: LIST_verilator.f beside its file list, if present."""
+    path = os.path.splitext(list_file)[0] + "_verilator.f"
+    return path if os.path.exists(os.path.join(ROOT, path)) else None
+
+
+class Testbench:
+    """The C side and the Verilator model of one testbench, built once and shared by its tests."""
+
+    def __init__(self, name, folder):
+        self.name = name
+        self.folder = folder
+        self.dpi_lock = threading.Lock()
+        self.model_lock = threading.Lock()
+        self.dpi = None
+        self.dpi_done = False
+        self.model = None
+        self.model_done = False
+        self.build_log = os.path.join(folder, "build.log")
+        self.model_log = os.path.join(folder, "verilator.log")
+
+
+testbench_lock = threading.Lock()
+testbenches = {}
+
+
+def testbench_of(test, settings):
+    """Return the shared build of the test's sources, file list and top."""
+    key = (test.file_list, test.options["top"], tuple(test.sources))
+    with testbench_lock:
+        if key not in testbenches:
+            digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+            name = f"{test.options['top']}-{digest}"
+            folder = os.path.join(settings.build, "testbenches", name)
+            shutil.rmtree(folder, ignore_errors=True)
+            os.makedirs(folder)
+            testbenches[key] = Testbench(name, folder)
+        return testbenches[key]
+
+
+def shared_dpi(test, bench, log, settings):
+    """Build the testbench's C side once, and return what build_dpi returns."""
+    with bench.dpi_lock:
+        if not bench.dpi_done:
+            with open(bench.build_log, "w") as build_log:
+                bench.dpi = build_dpi(test, bench.folder, build_log, settings.timeout)
+            bench.dpi_done = True
+    log.write(f"C side of {bench.name} in {os.path.relpath(bench.folder, ROOT)}\n")
+    if bench.dpi is None:
+        log.write(open(bench.build_log, errors="replace").read())
+    return bench.dpi
+
+
+def verilator_build_command(test, bench, link_inputs, coverage):
+    model_dir = os.path.join(bench.folder, "verilator")
+    list_file = test.file_list
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O2",
+               "-j", os.environ.get("VERILATOR_BUILD_JOBS", str(os.cpu_count() or 2)),
+               "--Mdir", model_dir, "--top-module", test.options["top"]]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user", *coverage["configs"]]
+    options = verilator_options_file(list_file)
+    if options:
+        command += ["-f", options]
+    command += [list_flag(list_file), list_file, *link_inputs]
+    for path in link_inputs:
+        if path.endswith(".so"):
+            command += ["-LDFLAGS", "-Wl,-rpath," + os.path.dirname(path)]
+    return command, os.path.join(model_dir, "V" + test.options["top"])
+
+
+def shared_model(test, bench, log, link_inputs, settings):
+    """Build the testbench's Verilator model once, and return its binary or the verdict of a failure."""
+    with bench.model_lock:
+        if not bench.model_done:
+            command, binary = verilator_build_command(test, bench, link_inputs, settings.coverage)
+            say(f"building {bench.name} in Verilator")
+            start = time.monotonic()
+            with open(bench.model_log, "w") as model_log:
+                status, cpu_seconds = run_command_timed(command, model_log, settings.build_timeout)
+            seconds = time.monotonic() - start
+            if status == 0:
+                bench.model = binary
+                say(f"built {bench.name} in Verilator ({seconds:.1f} s, {cpu_seconds:.0f} s of CPU)")
+            else:
+                bench.model = "timeout" if status is None else "build"
+                say(f"Verilator build of {bench.name} failed ({bench.model}, {seconds:.1f} s, "
+                    f"log {os.path.relpath(bench.model_log, ROOT)})")
+            with open(os.path.join(bench.folder, "build_seconds"), "w") as handle:
+                handle.write(f"{seconds:.1f} {cpu_seconds:.1f}\n")
+            bench.model_done = True
+    log.write(f"Verilator model of {bench.name}, log {os.path.relpath(bench.model_log, ROOT)}\n")
+    if bench.model in ("timeout", "build"):
+        lines = open(bench.model_log, errors="replace").read().splitlines()
+        errors = [line for line in lines if "Error" in line or "error:" in line or "time-out" in line]
+        log.write("\n".join((errors or lines)[-10:]) + "\n")
+    return bench.model
+
+
 def build_libraries(tests, build, timeout):
     """Run make once in each folder whose build/ output a sim test links; return failed folders."""
     folders = set()
@@ -180,7 +301,7 @@ def build_libraries(tests, build, timeout):
 
 
 def run_sim_simulator(test, work, log, timeout, dpi_libraries, sim_command):
-    command = [*shlex.split(sim_command), "--top", test.options["top"], "--seed", test.options["seed"]]
+    command = [*shlex.split(sim_command), "--top", test.options["top"], "--seed", str(test.seed)]
     if "random_init" in test.options:
         command += ["--random-init", test.options["random_init"]]
     for library in dpi_libraries:
@@ -195,60 +316,78 @@ def run_sim_simulator(test, work, log, timeout, dpi_libraries, sim_command):
     return "pass" if status == 0 else "fail"
 
 
-def run_sim_verilator(test, work, log, timeout, link_inputs, coverage):
-    model_dir = os.path.join(work, "verilator")
-    list_file = test.file_list
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O2",
-               "-j", os.environ.get("VERILATOR_BUILD_JOBS", "2"),
-               "--Mdir", model_dir, "--top-module", test.options["top"]]
-    if coverage:
-        command += ["--coverage-line", "--coverage-user", *coverage["configs"]]
-    command += [list_flag(list_file), list_file, *link_inputs]
-    for path in link_inputs:
-        if path.endswith(".so"):
-            command += ["-LDFLAGS", "-Wl,-rpath," + os.path.dirname(path)]
-    status = run_command(command, log, timeout)
-    if status is None:
-        return "timeout"
-    if status != 0:
+def run_sim_verilator(test, work, log, timeout, bench, link_inputs, settings):
+    binary = shared_model(test, bench, log, link_inputs, settings)
+    if binary in ("timeout", "build"):
         return "build"
-    binary = os.path.join(model_dir, "V" + test.options["top"])
-    command = [binary, f"+verilator+seed+{test.options['seed']}", *test.plusargs]
+    command = [binary, f"+verilator+seed+{test.seed}", *test.plusargs]
     if "random_init" in test.options:
         command.append("+verilator+rand+reset+2")
-    if coverage:
-        data = os.path.join(coverage["dir"], test.name + ".dat")
+    if settings.coverage:
+        data = os.path.join(settings.coverage["dir"], test.name + ".dat")
         command.append(f"+verilator+coverage+file+{data}")
+    start = time.monotonic()
     status = run_command(command, log, timeout, cwd=work)
+    log.write(f"verilator: model ran {time.monotonic() - start:.1f} s\n")
     if status is None:
         return "timeout"
     return "pass" if status == 0 else "fail"
 
 
-def run_sim(test, work, log, timeout, settings):
+def seed_number(text):
+    """A seed given by name is hashed (FNV-1a) to the number the tools take."""
+    if text.isdigit():
+        return int(text)
+    value = 0x811C9DC5
+    for byte in text.encode():
+        value = ((value ^ byte) * 0x01000193) & 0xFFFFFFFF
+    return (value & 0x7FFFFFFF) or 1
+
+
+def prepare_sim(test, settings):
+    """Fill in the defaults of a sim test and name the engines it runs in."""
     test.options.setdefault("seed", "1")
+    test.seed = seed_number(test.options["seed"])
     test.file_list = next(word for word in test.sources if word.endswith(".f"))
     test.options.setdefault("top", os.path.splitext(os.path.basename(test.file_list))[0])
+    test.engines = test.options.get("engines", "simulator").split(",")
+    if settings.engine != "listed":
+        test.engines = [settings.engine]
+
+
+def prebuild(test, settings):
+    """Build a testbench's Verilator model ahead of the tests that wait for it."""
+    if not os.path.exists(os.path.join(ROOT, test.file_list)):
+        return
+    bench = testbench_of(test, settings)
+    with open(os.devnull, "w") as log:
+        built = shared_dpi(test, bench, log, settings)
+        if built is not None:
+            shared_model(test, bench, log, built[0], settings)
+
+
+def run_sim(test, work, log, timeout, settings):
     if not os.path.exists(os.path.join(ROOT, test.file_list)):
         log.write(f"{test.file_list} not found\n")
         return "build"
-    built = build_dpi(test, work, log, timeout)
+    if not test.options["seed"].isdigit():
+        log.write(f"seed {test.options['seed']} is {test.seed}\n")
+    bench = testbench_of(test, settings)
+    built = shared_dpi(test, bench, log, settings)
     if built is None:
         return "build"
     link_inputs, dpi_libraries = built
-    engines = test.options.get("engines", "simulator").split(",")
-    if settings.engine == "verilator":
-        engines = ["verilator"]
     verdict = "pass"
-    for engine in engines:
+    for engine in test.engines:
+        start = time.monotonic()
         if engine == "simulator":
             verdict = run_sim_simulator(test, work, log, timeout, dpi_libraries, settings.sim_command)
         elif engine == "verilator":
-            verdict = run_sim_verilator(test, work, log, timeout, link_inputs, settings.coverage)
+            verdict = run_sim_verilator(test, work, log, timeout, bench, link_inputs, settings)
         else:
             log.write(f"unknown engine {engine}\n")
             verdict = "build"
+        log.write(f"{engine}: {verdict} in {time.monotonic() - start:.1f} s\n")
         if verdict != "pass":
             break
     return verdict
@@ -307,7 +446,11 @@ def main():
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds a test")
-    parser.add_argument("--engine", choices=("listed", "verilator"), default="listed")
+    parser.add_argument("--build-timeout", type=float, default=1800,
+                        help="wall-clock seconds for the Verilator build of one testbench")
+    parser.add_argument("--engine", choices=("listed", "simulator", "verilator"),
+                        default=os.environ.get("TEST_ENGINE", "listed"),
+                        help="engines of the sim tests: as listed, or one for all (TEST_ENGINE)")
     parser.add_argument("--coverage", help="folder for Verilator coverage data")
     parser.add_argument("--coverage-config", action="append", default=[])
     parser.add_argument("--sim-command", default=os.path.join(ROOT, "tools", "sim.sh"))
@@ -340,6 +483,18 @@ def main():
         problems.append(f"build of {folder}")
         say(f"FAIL  build of {folder}")
 
+    # Start each Verilator build at once, beside the tests
+    for test in selected:
+        if test.kind == "sim":
+            prepare_sim(test, settings)
+    first_of_bench = {}
+    for test in selected:
+        if test.kind == "sim" and "verilator" in test.engines:
+            first_of_bench.setdefault((test.file_list, test.options["top"], tuple(test.sources)), test)
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(first_of_bench)))
+    for test in first_of_bench.values():
+        builders.submit(prebuild, test, settings)
+
     # Run the tests
     passed = 0
     failed = len(problems)
@@ -366,6 +521,8 @@ def main():
                 failed += 1
                 say(f"FAIL  {test.name}  ({verdict}, {seconds:.1f} s, log {log_name})\n"
                     + log_tail(log_path, 15))
+
+    builders.shutdown(wait=True)
 
     # Record and sum up
     if settings.results:
