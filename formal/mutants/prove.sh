@@ -38,6 +38,15 @@ prove_one() {
   # Copy the RTL twice and put the fault in the second copy
   cp "$root"/rtl/*.v "$root"/rtl/*.vh "$work/gold/"
   cp "$root"/rtl/*.v "$root"/rtl/*.vh "$work/gate/"
+
+  # Add the macro models, which a proof reads as black boxes, and the proof's own harness
+  for side in gold gate; do
+    mkdir -p "$work/$side/models"
+    cp "$root"/dv/models/*.v "$work/$side/models/"
+    for harness in "$here/${id}"_*.v; do
+      [[ -f $harness ]] && cp "$harness" "$work/$side/"
+    done
+  done
   target=$(OLD=$old awk -v n="$line" '
     { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
     text == ENVIRON["OLD"] { found[++count] = NR; if (NR == n) exact = NR }

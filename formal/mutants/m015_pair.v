@@ -1,0 +1,157 @@
+// Register slave and profile unit of m015
+
+`include "rds_defs.vh"
+
+// The two blocks are joined by their staging port as in the block, and every
+// other port is left free.
+module m015_pair (
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire [                `RDS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                                 2:0] s_axil_awprot,
+    input  wire                                        s_axil_awvalid,
+    output wire                                        s_axil_awready,
+    input  wire [                `RDS_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                                 3:0] s_axil_wstrb,
+    input  wire                                        s_axil_wvalid,
+    output wire                                        s_axil_wready,
+    output wire [                                 1:0] s_axil_bresp,
+    output wire                                        s_axil_bvalid,
+    input  wire                                        s_axil_bready,
+    input  wire [                `RDS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                                 2:0] s_axil_arprot,
+    input  wire                                        s_axil_arvalid,
+    output wire                                        s_axil_arready,
+    output wire [                `RDS_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                                 1:0] s_axil_rresp,
+    output wire                                        s_axil_rvalid,
+    input  wire                                        s_axil_rready,
+    output wire                                        queue_wr_en_o,
+    output wire [                    `RDS_QUEUE_W-1:0] queue_wr_sel_o,
+    output wire [                     `RDS_QREG_W-1:0] queue_wr_offset_o,
+    output wire [                `RDS_AXIL_DATA_W-1:0] queue_wr_data_o,
+    output wire [                    `RDS_QUEUE_W-1:0] queue_rd_sel_o,
+    output wire [                     `RDS_QREG_W-1:0] queue_rd_offset_o,
+    input  wire [                `RDS_AXIL_DATA_W-1:0] queue_rd_data_i,
+    input  wire [                 `RDS_NUM_QUEUES-1:0] irq_set_i,
+    input  wire [                 `RDS_NUM_QUEUES-1:0] irq_clear_i,
+    input  wire [                 `RDS_NUM_QUEUES-1:0] visible_i,
+    input  wire                                        ignored_i,
+    input  wire [                 `RDS_NUM_ARRAYS-1:0] busy_cycle_i,
+    input  wire [                 `RDS_NUM_ARRAYS-1:0] cells_valid_i,
+    input  wire [    `RDS_NUM_ARRAYS*`RDS_SCORE_W-1:0] cells_i,
+    input  wire                                        publish_reject_i,
+    input  wire [                 `RDS_NUM_ARRAYS-1:0] array_idle_i,
+    input  wire                                        flight_idle_i,
+    input  wire                                        drain_done_i,
+    output wire                                        enable_o,
+    output wire [                     `RDS_PART_W-1:0] part_o,
+    output wire [                     `RDS_PART_W-1:0] part_effective_o,
+    output wire                                        part_accept_o,
+    output wire                                        irq_o,
+    output wire                                        pub_reject_o,
+    input  wire [                 `RDS_NUM_ARRAYS-1:0] acq_valid_i,
+    input  wire [      `RDS_NUM_ARRAYS*`RDS_SET_W-1:0] acq_set_i,
+    output wire [                 `RDS_NUM_ARRAYS-1:0] acq_grant_o,
+    output wire [                 `RDS_NUM_ARRAYS-1:0] acq_unpub_o,
+    output wire [    `RDS_NUM_ARRAYS*4*`RDS_GAP_W-1:0] acq_gaps_o,
+    input  wire                                        rel_valid_i,
+    input  wire [                      `RDS_SET_W-1:0] rel_set_i,
+    input  wire [                 `RDS_NUM_ARRAYS-1:0] rd_en_i,
+    input  wire [      `RDS_NUM_ARRAYS*`RDS_SET_W-1:0] rd_set_i,
+    input  wire [      `RDS_NUM_ARRAYS*`RDS_SYM_W-1:0] rd_sym_i,
+    output wire [`RDS_NUM_ARRAYS*`RDS_PROF_ROW_W-1:0] rd_row_o
+);
+
+  wire cfg_wr_valid;
+  wire cfg_wr_ready;
+  wire [`RDS_AXIL_ADDR_W-1:0] cfg_addr;
+  wire [`RDS_AXIL_DATA_W-1:0] cfg_wdata;
+  wire cfg_rd_valid;
+  wire [`RDS_AXIL_ADDR_W-1:0] cfg_rd_addr;
+  wire cfg_rd_ready;
+  wire [`RDS_AXIL_DATA_W-1:0] cfg_rdata;
+
+  rds_qmgr_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .queue_wr_en_o    (queue_wr_en_o),
+      .queue_wr_sel_o   (queue_wr_sel_o),
+      .queue_wr_offset_o(queue_wr_offset_o),
+      .queue_wr_data_o  (queue_wr_data_o),
+      .queue_rd_sel_o   (queue_rd_sel_o),
+      .queue_rd_offset_o(queue_rd_offset_o),
+      .queue_rd_data_i  (queue_rd_data_i),
+      .cfg_wr_valid_o   (cfg_wr_valid),
+      .cfg_wr_ready_i   (cfg_wr_ready),
+      .cfg_addr_o       (cfg_addr),
+      .cfg_wdata_o      (cfg_wdata),
+      .cfg_rd_valid_o   (cfg_rd_valid),
+      .cfg_rd_addr_o    (cfg_rd_addr),
+      .cfg_rd_ready_i   (cfg_rd_ready),
+      .cfg_rdata_i      (cfg_rdata),
+      .irq_set_i        (irq_set_i),
+      .irq_clear_i      (irq_clear_i),
+      .visible_i        (visible_i),
+      .ignored_i        (ignored_i),
+      .busy_cycle_i     (busy_cycle_i),
+      .cells_valid_i    (cells_valid_i),
+      .cells_i          (cells_i),
+      .publish_reject_i (publish_reject_i),
+      .array_idle_i     (array_idle_i),
+      .flight_idle_i    (flight_idle_i),
+      .drain_done_i     (drain_done_i),
+      .enable_o         (enable_o),
+      .part_o           (part_o),
+      .part_effective_o (part_effective_o),
+      .part_accept_o    (part_accept_o),
+      .irq_o            (irq_o)
+  );
+
+  rds_profile #(
+      .RELEASES(1)
+  ) u_profile (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_wr_valid_i(cfg_wr_valid),
+      .cfg_wr_ready_o(cfg_wr_ready),
+      .cfg_addr_i    (cfg_addr),
+      .cfg_wdata_i   (cfg_wdata),
+      .cfg_rd_valid_i(cfg_rd_valid),
+      .cfg_rd_addr_i (cfg_rd_addr),
+      .cfg_rd_ready_o(cfg_rd_ready),
+      .cfg_rdata_o   (cfg_rdata),
+      .pub_reject_o  (pub_reject_o),
+      .acq_valid_i   (acq_valid_i),
+      .acq_set_i     (acq_set_i),
+      .acq_grant_o   (acq_grant_o),
+      .acq_unpub_o   (acq_unpub_o),
+      .acq_gaps_o    (acq_gaps_o),
+      .rel_valid_i   (rel_valid_i),
+      .rel_set_i     (rel_set_i),
+      .rd_en_i       (rd_en_i),
+      .rd_set_i      (rd_set_i),
+      .rd_sym_i      (rd_sym_i),
+      .rd_row_o      (rd_row_o)
+  );
+
+endmodule
