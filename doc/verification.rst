@@ -293,6 +293,11 @@ Proofs
    * - ``completion_order``
      - completions of each queue become visible in sequence order
      - k-induction at depth 4 (unbounded)
+   * - ``trap_point_proof``, ``trap_point_cover``
+     - the result writer takes no record header or completion record of a
+       job once it has seen the job's squash, and no header of a job after
+       an error response to one of its writes
+     - k-induction at depth 1 (unbounded), and covers of every guarded case
 
 The lane proof takes the neighbour lanes as inputs, so it needs the two
 cross-lane conditions of the chapter's argument as assumptions. With fully
@@ -300,6 +305,24 @@ independent inputs in range the property is false (for example an up lane
 ``v = -126`` against a left lane ``u = 189`` gives ``u = 315``), because the
 lanes of neighbouring cells are correlated. The conditions are stated in
 ``formal/pe_lanes/pe_lanes.sby``.
+
+The trap point proof runs on ``rds_wrback`` at full size with every input
+free, except for three handshake rules. A completion keeps its queue and
+sequence number until it is taken, a B response answers a write whose
+address was taken, and an engine offers no header of a job from the second
+cycle after an error response to one of that job's writes until the job's
+completion has left it. The writer judges each header and completion one
+cycle ahead, so the proof counts a squash from the cycle after it shows. A
+failed completion record squashes the later jobs of its queue in the writer
+itself for that cycle, before the queue manager's squash arrives.
+
+The proof does not cover a completion record that was taken before its
+squash showed. Such a record is still written, because the record path does
+not test the squash again before it loads the address. This can happen to
+the trap record of a younger job that is taken shortly before the completion
+record of an older job of the same queue fails. The record lands in the
+younger job's own slot, past CPL_PROD, and the queue manager does not make it
+visible.
 
 Each proved property is also a concurrent assertion in the bound checker of
 its unit, where the simulator and Verilator run it.
