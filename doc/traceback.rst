@@ -99,9 +99,11 @@ another traceback job, and score-only jobs go on. The rows of a job are
 released once the engine has retired it and every read that the engine issued
 before the retire has returned. Jobs are released in the order they started.
 
-The engine retires every traceback job that ran on the core: at the end of its
-walk, or at once when it has no walk. A job has no walk when it trapped in the
-forward pass, was squashed or aborted, or has an empty alignment.
+The engine retires every traceback job that ran on the core, in the order the
+sequencer accepted them: at the end of its walk, or, when it has no walk, as
+soon as every older traceback job has retired. A job has no walk when it
+trapped in the forward pass, was squashed or aborted, or has an empty
+alignment.
 
 A partition change waits for the last walk on the arrays it affects, so the
 allocation unit of such an array holds no rows when the groups change and
@@ -159,17 +161,47 @@ The allocation unit relies on these properties of its neighbours:
      - one pulse for every traceback job the sequencer accepted, in the same
        order.
 
-Walk
-----
+Job order
+---------
 
 The engine of a group leader takes the completions of the feeder into a
-queue of four jobs, so the feeder is not held while a walk runs. Jobs leave
-the engine in the order they came. A job walks when its context has RAN and
-TB_EN set, its result did not trap, it is not squashed and its end cell is
-not ``(0, 0)``. Any other job passes as soon as it reaches the head of the
-queue and the job before it has left. A job of another queue never overtakes
-a walking job, so a queue whose records wait for its completion producer
-index can hold back the jobs of other queues behind it.
+table of eight jobs, so the feeder is not held while a walk runs. A job walks
+when its context has RAN and TB_EN set, its result did not trap, it is not
+squashed and its end cell is not ``(0, 0)``. Every other job needs no walk.
+A job stays in the table until its completion leaves, and the table accepts
+a new job whenever an entry is free.
+
+Completions leave the engine by these rules:
+
+* Jobs of one queue leave in the order they came. The result writer issues
+  the completion records of a queue in that order, and a job of the queue
+  that waits for a walk waits for the walked job's completion.
+* A trap record, whose result trapped at dispatch or in the forward pass,
+  does not wait for the older jobs of its queue. It may be written beyond
+  CPL_PROD as soon as its trap commits (see Interface, Ordering rules), and
+  the queue manager makes it visible in turn.
+* Jobs of different queues do not wait for each other. Of the jobs that may
+  leave, the oldest goes first.
+
+A score-only job, a job with an empty alignment and a trap record therefore
+leave within a few cycles while an older job of another queue walks. Each
+entry keeps one bit for every older job and one for every older job of its
+queue, set when the job arrives and cleared as those jobs leave, so the
+choice needs no search.
+
+At most four entries hold jobs with a walk: two in the walk slots, and at
+most two more that wait for a walk, because the store holds the rows of at
+most two jobs. Jobs of a walking job's own queue wait in the table, so many
+of them behind one long walk can still fill it and hold the feeder.
+
+The traceback jobs that have not retired are kept in a list of four in the
+order they came. Walks start in that order, one at a time, and a walk starts
+no earlier than the cycle after the last retire. A traceback job without a
+walk retires once it is first in the list, so it can leave the table before
+it retires.
+
+Walk
+----
 
 The walk follows Alignment algorithm, Traceback. It starts at the end cell in
 state H and reads the rows of anti-diagonals ``d`` and ``d - 1`` as one pair,
@@ -204,8 +236,8 @@ of its request, which the four cycles of the wrapper meet.
        end cell's anti-diagonal, falls by two with every request and shows 0
        once the pair of anti-diagonal 1 or 0 has been asked for
    * - ``retire``
-     - one pulse at the end of each walk, and one as a traceback job without
-       a walk leaves the head of the queue
+     - one pulse at the end of each walk, and one for each traceback job
+       without a walk once every older traceback job has retired
    * - ``walk_dir``
      - sampled when a walk starts, at least two cycles after the retire of
        the traceback job before it

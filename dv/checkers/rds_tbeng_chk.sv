@@ -49,6 +49,7 @@ module rds_tbeng_chk (
     logic [QW-1:0] queue;
     logic [IDX_W-1:0] seq;
     logic tb_ran;
+    logic read;
   } job_t;
 
   wire job_take = job_valid_i && job_ready_o;
@@ -56,16 +57,17 @@ module rds_tbeng_chk (
   wire header_take = rb_valid_o && rb_ready_i;
   wire beat_take = rw_valid_o && rw_ready_i;
 
-  // Track jobs, reads, bursts and error responses
+  // Track jobs, traceback jobs not yet retired, reads, bursts and error responses
   job_t jobs[$];
+  job_t unretired[$];
   job_t burst_jobs[$];
   job_t failed[$];
   int reads;
   int beats_due;
   int bursts_open;
-  int retires_due;
-  int tb_held;
   logic [`RDS_DIAG_W-1:0] last_front;
+  logic cpl_ahead;
+  logic cpl_trap_ahead;
 
   function automatic bit has_failed(logic [QW-1:0] queue, logic [IDX_W-1:0] seq);
     foreach (failed[k]) begin
@@ -74,29 +76,71 @@ module rds_tbeng_chk (
     return 1'b0;
   endfunction
 
+  function automatic int find_job(logic [QW-1:0] queue, logic [IDX_W-1:0] seq);
+    foreach (jobs[k]) begin
+      if (jobs[k].queue == queue && jobs[k].seq == seq) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_unretired(logic [QW-1:0] queue, logic [IDX_W-1:0] seq);
+    foreach (unretired[k]) begin
+      if (unretired[k].queue == queue && unretired[k].seq == seq) return k;
+    end
+    return -1;
+  endfunction
+
+  // Place of the offered completion among the held jobs, and how many older jobs of its queue
+  // are held
+  wire [QW-1:0] cpl_queue = cpl_ctx_o[`RDS_CTX_QUEUE];
+  wire [IDX_W-1:0] cpl_seq = cpl_ctx_o[`RDS_CTX_SEQ];
+  wire cpl_trap_record = (cpl_res_o[`RDS_RES_TERM] == `RDS_TERM_TRAP);
+  int cpl_at;
+  int cpl_older_same;
+  int cpl_unretired_at;
+  always_comb begin
+    cpl_at = find_job(cpl_queue, cpl_seq);
+    cpl_unretired_at = find_unretired(cpl_queue, cpl_seq);
+    cpl_older_same = 0;
+    for (int k = 0; k < cpl_at; k++) begin
+      if (jobs[k].queue == cpl_queue) cpl_older_same++;
+    end
+  end
+
   // Check the order of completions, retires and headers before the lists move on
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       jobs.delete();
+      unretired.delete();
       burst_jobs.delete();
       failed.delete();
       reads <= 0;
       beats_due <= 0;
       bursts_open <= 0;
-      retires_due <= 0;
-      tb_held <= 0;
       last_front <= '0;
+      cpl_ahead <= 1'b0;
+      cpl_trap_ahead <= 1'b0;
     end else begin
+      // Completions of one queue leave in job order, and a trap record may go ahead of them
+      cpl_ahead <= 1'b0;
+      cpl_trap_ahead <= 1'b0;
       if (cpl_take) begin
+        a_cpl_held :
+        assert (cpl_at >= 0)
+        else $error("rds_tbeng: completion of queue %0d seq %0d that is not held", cpl_queue, cpl_seq);
         a_cpl_order :
-        assert (jobs.size() > 0 && jobs[0].queue == cpl_ctx_o[`RDS_CTX_QUEUE] &&
-                jobs[0].seq == cpl_ctx_o[`RDS_CTX_SEQ])
-        else $error("rds_tbeng: completion of queue %0d seq %0d out of order", cpl_ctx_o[`RDS_CTX_QUEUE],
-                    cpl_ctx_o[`RDS_CTX_SEQ]);
-        if (jobs.size() > 0 && jobs[0].tb_ran) begin
+        assert (cpl_at < 0 || cpl_trap_record || cpl_older_same == 0)
+        else $error("rds_tbeng: completion of queue %0d seq %0d ahead of %0d older jobs of its queue",
+                    cpl_queue, cpl_seq, cpl_older_same);
+        cpl_ahead <= cpl_at > 0;
+        cpl_trap_ahead <= cpl_at > 0 && cpl_older_same > 0;
+
+        // A job whose walk has read the store leaves after its retire
+        if (cpl_unretired_at >= 0) begin
           a_retire_before_cpl :
-          assert (tb_held > retires_due - int'(retire_o))
-          else $error("rds_tbeng: completion of a traceback job before its retire");
+          assert (!unretired[cpl_unretired_at].read)
+          else $error("rds_tbeng: completion of queue %0d seq %0d after its walk began but before its retire",
+                      cpl_queue, cpl_seq);
         end
       end
       if (header_take) begin
@@ -120,22 +164,22 @@ module rds_tbeng_chk (
         b = burst_jobs.pop_front();
         if (rr_err_i && !has_failed(b.queue, b.seq)) failed.push_back(b);
       end
+      // Reads belong to the oldest traceback job not yet retired
+      if (rd_valid_o && unretired.size() > 0) unretired[0].read = 1'b1;
+      if (retire_o && unretired.size() > 0) void'(unretired.pop_front());
       if (job_take) begin
         job_t j;
         j.queue = job_ctx_i[`RDS_CTX_QUEUE];
         j.seq = job_ctx_i[`RDS_CTX_SEQ];
         j.tb_ran = job_ctx_i[`RDS_CTX_RAN] && job_ctx_i[`RDS_CTX_TB_EN];
+        j.read = 1'b0;
         jobs.push_back(j);
+        if (j.tb_ran) unretired.push_back(j);
       end
-      retires_due <= retires_due + int'(job_take && job_ctx_i[`RDS_CTX_RAN] && job_ctx_i[`RDS_CTX_TB_EN]) -
-          int'(retire_o);
-      tb_held <= tb_held + int'(job_take && job_ctx_i[`RDS_CTX_RAN] && job_ctx_i[`RDS_CTX_TB_EN]) -
-          int'(cpl_take && jobs.size() > 0 && jobs[0].tb_ran);
-      if (cpl_take && jobs.size() > 0) begin
-        job_t j;
-        j = jobs.pop_front();
+      if (cpl_take && cpl_at >= 0) begin
+        jobs.delete(cpl_at);
         foreach (failed[k]) begin
-          if (failed[k].queue == j.queue && failed[k].seq == j.seq) begin
+          if (failed[k].queue == cpl_queue && failed[k].seq == cpl_seq) begin
             failed.delete(k);
             break;
           end
@@ -169,7 +213,7 @@ module rds_tbeng_chk (
 
   // Retires only for traceback jobs that ran and are held
   a_retire_due :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && retire_o |-> retires_due > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && retire_o |-> unretired.size() > 0)
   else $error("rds_tbeng: retire with no traceback job held");
 
   // Read credits
@@ -259,6 +303,12 @@ module rds_tbeng_chk (
   c_trap_write :
   cover property (@(posedge clk) disable iff (!rst_n)
     rst_n && cpl_take && cpl_tb_trap_o && cpl_ctx_o[`RDS_CTX_CAUSE] == `RDS_CAUSE_AXI_WRITE);
+
+  c_cpl_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && cpl_ahead);
+
+  c_trap_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && cpl_trap_ahead);
 
   c_full_credits :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && reads == `RDS_TB_RD_CREDITS);

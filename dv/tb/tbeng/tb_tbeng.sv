@@ -14,7 +14,11 @@ module tb_tbeng;
   localparam int QUEUES = `RDS_NUM_QUEUES;
   localparam int ADDR_W = `RDS_AXI_ADDR_W;
   localparam int DIAG_W = `RDS_DIAG_W;
-  localparam int FIFO_MIN = 4;
+  localparam int TABLE_MIN = 8;
+
+  // Latest completion of a job ahead of a walk in tbeng_bypass, counted from its acceptance
+  // A few completions of three cycles each may go first, and a walk takes hundreds of cycles.
+  localparam int BYPASS_LIMIT = 40;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -224,6 +228,9 @@ module tb_tbeng;
   int retires_seen;
   int commits_seen;
   int squashes_sent;
+  int bypasses;
+  int traps_ahead;
+  longint slowest_bypass;
   int features_seen[8];
   int directions_walked[2];
   int outcome_count[8];
@@ -284,6 +291,8 @@ module tb_tbeng;
       res[`RDS_RES_LAST_D_OK] = job.field[FIELD_LAST_D_OK];
       res[`RDS_RES_CELLS] = job.field[FIELD_CELLS];
       res[`RDS_RES_DEPTH] = job.depth_bit;
+    end else begin
+      res[`RDS_RES_TERM] = `RDS_TERM_TRAP;
     end
     res[`RDS_RES_TAG] = job.tag;
     return res;
@@ -334,6 +343,7 @@ module tb_tbeng;
     send_index++;
     offering = 1'b0;
     job.accepted = 1'b1;
+    job.accept_cycle = cycle;
     held.push_back(job);
     if (job.ran && job.traceback) begin
       job.direction = tb_started % 2;
@@ -514,6 +524,8 @@ module tb_tbeng;
   // Completion
   function automatic void take_completion();
     tb_job job;
+    int at = -1;
+    int older_same = 0;
     logic [CTX_W-1:0] expect_ctx;
     logic [RES_W-1:0] expect_res;
     int cause;
@@ -523,14 +535,32 @@ module tb_tbeng;
            $sformatf("queue %0d seq %0d", cpl_ctx[`RDS_CTX_QUEUE], cpl_ctx[`RDS_CTX_SEQ]));
       return;
     end
-    job = held.pop_front();
-    job.completed = 1'b1;
-    completed_count++;
-    if (int'(cpl_ctx[`RDS_CTX_QUEUE]) != job.queue_number || int'(cpl_ctx[`RDS_CTX_SEQ]) != job.seq) begin
-      fail(job, "completion order", $sformatf("queue %0d seq %0d", job.queue_number, job.seq),
+    foreach (held[k]) begin
+      if (held[k].queue_number == int'(cpl_ctx[`RDS_CTX_QUEUE]) && held[k].seq == int'(cpl_ctx[`RDS_CTX_SEQ])) begin
+        at = k;
+        break;
+      end
+    end
+    if (at < 0) begin
+      fail(held[0], "completion", "a held job",
            $sformatf("queue %0d seq %0d", cpl_ctx[`RDS_CTX_QUEUE], cpl_ctx[`RDS_CTX_SEQ]));
       return;
     end
+    job = held[at];
+    held.delete(at);
+    job.completed = 1'b1;
+    completed_count++;
+
+    // Jobs of one queue leave in order, except a trap record
+    for (int k = 0; k < at; k++) if (held[k].queue_number == job.queue_number) older_same++;
+    if (older_same > 0 && cpl_res[`RDS_RES_TERM] != `RDS_TERM_TRAP)
+      fail(job, "completion order", "after every older job of its queue",
+           $sformatf("ahead of %0d of them", older_same));
+    if (at > 0) begin
+      bypasses++;
+      if (cycle - job.accept_cycle > slowest_bypass) slowest_bypass = cycle - job.accept_cycle;
+    end
+    if (older_same > 0) traps_ahead++;
     if (job.squashed) begin
       report_job(job);
       return;
@@ -795,7 +825,7 @@ module tb_tbeng;
     if (rt_valid) outstanding--;
     if (squash_shown) apply_squash(squash_queue_shown, squash_seq_shown);
     if (job_valid && job_ready) accept_job();
-    else if (job_valid && held.size() < FIFO_MIN)
+    else if (job_valid && held.size() < TABLE_MIN)
       fail(plan[send_index], "job_ready", $sformatf("high with %0d jobs held", held.size()), "low");
     if (rd_valid) take_read();
     if (rb_valid && rb_ready) take_header();
@@ -829,6 +859,8 @@ module tb_tbeng;
              features_seen[FEATURE_LEAD_D], features_seen[FEATURE_LOCAL_MIDDLE],
              features_seen[FEATURE_LOCAL_EDGE], features_seen[FEATURE_PIECE1],
              features_seen[FEATURE_PIECE2], features_seen[FEATURE_LONG_RUN]);
+    $display("tb_tbeng: %0d completions left ahead of an older job, %0d of them trap records ahead of their own queue, slowest %0d cycles from acceptance",
+             bypasses, traps_ahead, slowest_bypass);
     if (walk_cycles > 0)
       $display("tb_tbeng: walk speed %0.3f anti-diagonals a cycle over all walks, slowest %0.3f",
                walk_diags / walk_cycles, slowest_walk);
@@ -876,6 +908,11 @@ module tb_tbeng;
         factory.plan_squash();
       end
       "tbeng_long": factory.plan_long();
+      "tbeng_bypass": begin
+        cpl_ready_pct = 100;
+        job_gap_max = 4;
+        factory.plan_bypass();
+      end
       "tbeng_speed": begin
         speed_check = 1'b1;
         rd_delay_pct = 0;
@@ -927,6 +964,13 @@ module tb_tbeng;
     if (test_name == "tbeng_write_error") require(outcome_count[2] == 8, "AXI_WRITE jobs");
     if (test_name == "tbeng_squash") require(squashed_walking >= 5, "squashes while walking");
     if (test_name == "tbeng_speed") require(run_cycles > 0 && walk_cycles > 0, "speed measured");
+    if (test_name == "tbeng_bypass") begin
+      require(bypasses >= 24, "24 completions ahead of a walk");
+      require(traps_ahead >= 6, "6 trap records ahead of a walk of their queue");
+      if (slowest_bypass > BYPASS_LIMIT)
+        fail(null, "completion ahead of a walk", $sformatf("within %0d cycles of acceptance", BYPASS_LIMIT),
+             num(slowest_bypass));
+    end
     if (errors != 0) finish_fail("mismatches");
     $display("tb_tbeng: PASS test=%s seed=%s", test_name, seed_name);
     $finish;

@@ -181,6 +181,7 @@ package tbeng_tb_pkg;
 
     // Seen
     bit accepted;
+    longint accept_cycle;
     bit retired;
     bit completed;
     bit squashed;
@@ -610,6 +611,53 @@ package tbeng_tb_pkg;
       foreach (jobs[k]) begin
         jobs[k].result_size = 4 * jobs[k].field[FIELD_RECORDS] + 64;
         add_job(jobs[k]);
+      end
+    endfunction
+
+    // Jobs without a walk behind long walks: other queues go ahead, a trap record of the
+    // walk's queue goes ahead, and a later job of that queue waits
+    function void plan_bypass();
+      for (int k = 0; k < 6; k++) begin
+        tb_job walker;
+        tb_job job;
+        int home;
+        do walker = random_job($sformatf("bypass_walk_%0d", k), 600, 1500, k % 3);
+        while (walker.field[FIELD_RECORDS] < 20 || walker.field[FIELD_TERM] == `RDS_TERM_TRAP);
+        walker.result_size = 4 * walker.field[FIELD_RECORDS];
+        home = walker.queue_number;
+        add_job(walker);
+
+        job = random_job($sformatf("bypass_score_only_%0d", k), 20, 200);
+        job.traceback = 0;
+        job.queue_number = (home + 1) % `RDS_NUM_QUEUES;
+        add_job(job);
+
+        job = dispatch_trap_job($sformatf("bypass_dispatch_trap_%0d", k));
+        job.queue_number = (home + 2) % `RDS_NUM_QUEUES;
+        add_job(job);
+
+        do job = random_job($sformatf("bypass_own_trap_%0d", k), 50, 300);
+        while (job.field[FIELD_TERM_D] < 2);
+        job.traceback = 0;
+        job.queue_number = home;
+        forward_trap(job, rng.range(1, job.field[FIELD_TERM_D]), `RDS_CAUSE_WINDOW);
+        add_job(job);
+
+        do job = random_job($sformatf("bypass_traceback_trap_%0d", k), 50, 300);
+        while (job.field[FIELD_TERM_D] < 2);
+        job.queue_number = (home + 3) % `RDS_NUM_QUEUES;
+        forward_trap(job, rng.range(1, job.field[FIELD_TERM_D]), `RDS_CAUSE_AXI_READ);
+        add_job(job);
+
+        job = random_job($sformatf("bypass_own_score_only_%0d", k), 20, 200);
+        job.traceback = 0;
+        job.queue_number = home;
+        add_job(job);
+
+        job = random_job($sformatf("bypass_after_%0d", k), 20, 200);
+        job.traceback = 0;
+        job.queue_number = (home + 4) % `RDS_NUM_QUEUES;
+        add_job(job);
       end
     endfunction
 
