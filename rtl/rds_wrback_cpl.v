@@ -116,6 +116,8 @@ module rds_wrback_cpl (
   reg [LEADERS-1:0] seen_next;
   reg [LEADERS-1:0] no_wait_reg;
   reg [LEADERS-1:0] drop_reg;
+  reg rec_drop_reg;
+  reg rec_drop_next;
   reg [QUEUES-1:0] busy_reg;
   reg [QUEUES-1:0] busy_next;
   reg [OUT_W-1:0] out_reg[0:(1<<SLOT_W)-1];
@@ -258,6 +260,19 @@ module rds_wrback_cpl (
   wire signed [`RDS_SCORE_W-1:0] rec_gmax = res_reg[`RDS_RES_GMAX];
   wire [`RDS_CAUSE_W-1:0] rec_cause = rec_trap ? ctx_reg[`RDS_CTX_CAUSE] : `RDS_CAUSE_NONE;
 
+  // Judge the record again while it waits for its address
+  // A squash or a failed record can show after the completion was taken, and
+  // the record must then leave without a write. The verdict is registered,
+  // like the one at the take, and kept until the record leaves the path.
+  wire [IDX_W-1:0] rec_seq = ctx_reg[`RDS_CTX_SEQ];
+  wire [IDX_W-1:0] rec_from_squash = rec_seq - squash_seq_i[rec_queue*IDX_W+:IDX_W];
+  wire [IDX_W-1:0] rec_from_failed = rec_seq - done_reg[OUT_SEQ+:IDX_W];
+  wire rec_squashed = (squash_i[rec_queue] && !rec_from_squash[IDX_W-1]) ||
+      (done_valid_reg && done_err_reg && (done_queue == rec_queue) && !rec_from_failed[IDX_W-1]);
+  wire rec_unsent = (path_reg == PATH_SLOT) || (path_reg == PATH_LOW) ||
+      (path_reg == PATH_HIGH) || (path_reg == PATH_AW);
+  wire path_drop = rec_unsent && rec_drop_reg && !resp_valid_i;
+
   reg [`RDS_CPL_W-1:0] record;
   always @* begin
     record = {`RDS_CPL_W{1'b0}};
@@ -363,6 +378,7 @@ module rds_wrback_cpl (
     done_write_next = 1'b0;
     rel_valid_next  = 1'b0;
     rel_set_next    = rel_set_reg;
+    rec_drop_next   = rec_drop_reg;
     cpl_ready_o     = {LEADERS{1'b0}};
 
     // Take one completion
@@ -376,10 +392,11 @@ module rds_wrback_cpl (
         rel_valid_next = take_ctx[`RDS_CTX_HELD];
         rel_set_next = take_ctx[`RDS_CTX_SET];
       end else begin
-        res_next  = take_res;
-        ctx_next  = take_ctx;
-        tb_next   = take_tb;
-        path_next = PATH_SLOT;
+        res_next      = take_res;
+        ctx_next      = take_ctx;
+        tb_next       = take_tb;
+        path_next     = PATH_SLOT;
+        rec_drop_next = drop[chosen];
         if (!take_trap) begin
           busy_next[take_queue] = 1'b1;
         end
@@ -404,6 +421,24 @@ module rds_wrback_cpl (
       addr_next[`RDS_AXI_ADDR_W-1:32] = base_reg[BASE_W-1:LOW_W] +
           {{(BASE_W - LOW_W - 1) {1'b0}}, carry_reg};
       path_next = PATH_AW;
+    end
+
+    // Keep judging the record until its address is out
+    if (rec_unsent && rec_squashed) begin
+      rec_drop_next = 1'b1;
+    end
+
+    // Drop a record squashed since its take, as a squashed job that leaves
+    // It waits a cycle when a write response holds the done port.
+    if (path_drop) begin
+      path_next       = PATH_IDLE;
+      done_valid_next = 1'b1;
+      done_next       = out_entry;
+      rel_valid_next  = ctx_reg[`RDS_CTX_HELD];
+      rel_set_next    = ctx_reg[`RDS_CTX_SET];
+      if (!rec_trap) begin
+        busy_next[rec_queue] = 1'b0;
+      end
     end
 
     // Hand the burst to the arbiter, then stream its beats in their turn
@@ -453,6 +488,7 @@ module rds_wrback_cpl (
       seen_reg       <= {LEADERS{1'b0}};
       no_wait_reg    <= {LEADERS{1'b0}};
       drop_reg       <= {LEADERS{1'b0}};
+      rec_drop_reg   <= 1'b0;
     end else begin
       path_reg       <= path_next;
       turn_reg       <= turn_next;
@@ -469,6 +505,7 @@ module rds_wrback_cpl (
       seen_reg       <= seen_next;
       no_wait_reg    <= no_wait;
       drop_reg       <= drop;
+      rec_drop_reg   <= rec_drop_next;
     end
   end
 
@@ -499,7 +536,7 @@ module rds_wrback_cpl (
   end
 
   // Burst of four beats
-  assign aw_valid_o = (path_reg == PATH_AW);
+  assign aw_valid_o = (path_reg == PATH_AW) && !rec_drop_reg;
   assign aw_addr_o = addr_reg;
   assign beat_valid_o = (path_reg == PATH_W);
   assign beat_data_o = record[beat_reg*DATA_W+:DATA_W];

@@ -54,6 +54,7 @@ module rds_wrback_chk (
     input logic [                         `RDS_IDX_W-1:0] done_seq_o,
     input logic                                          cpl_take,
     input logic                                          cpl_take_drop,
+    input logic                                          cpl_path_drop,
     input logic [                                    1:0] cpl_chosen,
     input logic [                         `RDS_CTX_W-1:0] cpl_ctx_reg
 );
@@ -412,8 +413,24 @@ module rds_wrback_chk (
       record_pending <= 1'b1;
       pending_queue <= ctx_queue(record_ctx);
       pending_seq <= ctx_seq(record_ctx);
-    end else if (cpl_aw_take) begin
+    end else if (cpl_aw_take || cpl_path_drop) begin
       record_pending <= 1'b0;
+    end
+  end
+
+  // Squash or failed completion record shown in this cycle
+  function automatic logic squash_now(input logic [QW-1:0] queue, input logic [IDX_W-1:0] seq);
+    return (squash_i[queue] && from_squash(seq, squash_seq_i[queue*IDX_W+:IDX_W])) ||
+        (done_valid_o && done_err_o && (done_queue_o == queue) && from_squash(seq, done_seq_o));
+  endfunction
+
+  // Squash of the waiting record's job seen since its take
+  logic pending_squashed;
+  always_ff @(posedge clk) begin
+    if (record_write) begin
+      pending_squashed <= squash_now(ctx_queue(record_ctx), ctx_seq(record_ctx));
+    end else if (record_pending) begin
+      pending_squashed <= pending_squashed || squash_now(pending_queue, pending_seq);
     end
   end
 
@@ -442,6 +459,29 @@ module rds_wrback_chk (
     rst_n && cpl_aw_take |-> record_pending && ctx_queue(cpl_ctx_reg) == pending_queue &&
       ctx_seq(cpl_ctx_reg) == pending_seq)
   else $error("rds_wrback: completion record loaded with no completion taken for it");
+
+  // A record squashed after its take is dropped, not written
+  a_record_squash_since_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && cpl_aw_take |-> !pending_squashed)
+  else $error("rds_wrback: completion record of queue %0d sequence %0d loaded after its squash",
+              pending_queue, pending_seq);
+
+  a_record_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && cpl_path_drop |-> record_pending && pending_squashed)
+  else $error("rds_wrback: completion record of queue %0d sequence %0d dropped with no squash",
+              pending_queue, pending_seq);
+
+  a_record_drop_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && cpl_path_drop |=> done_valid_o && !done_err_o &&
+      done_queue_o == $past(pending_queue) && done_seq_o == $past(pending_seq) &&
+      rel_valid_o == $past(cpl_ctx_reg[`RDS_CTX_HELD]))
+  else $error("rds_wrback: dropped completion record not reported as a squashed job");
+
+  c_record_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && cpl_path_drop);
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && outstanding == `RDS_AXI_MAX_WRITES);
@@ -509,6 +549,7 @@ bind rds_wrback rds_wrback_chk u_rds_wrback_chk (
     .done_seq_o      (done_seq_o),
     .cpl_take        (u_cpl.take),
     .cpl_take_drop   (u_cpl.take_drop),
+    .cpl_path_drop   (u_cpl.path_drop),
     .cpl_chosen      (u_cpl.chosen),
     .cpl_ctx_reg     (u_cpl.ctx_reg)
 );

@@ -16,6 +16,7 @@ module rds_trap_point_prop (
     input logic [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
     input logic                                    done_valid_o,
     input logic                                    done_err_o,
+    input logic                                    rel_valid_o,
     input logic [                `RDS_QUEUE_W-1:0] done_queue_o,
     input logic [                  `RDS_IDX_W-1:0] done_seq_o,
     input logic                                    m_axi_awvalid,
@@ -26,6 +27,8 @@ module rds_trap_point_prop (
     input logic                                    cpl_aw_take,
     input logic                                    record_take,
     input logic                                    record_drop,
+    input logic                                    record_path_drop,
+    input logic                                    record_drop_reg,
     input logic [                             1:0] record_leader,
     input logic [                  `RDS_CTX_W-1:0] record_ctx,
     input logic [                             2:0] record_path,
@@ -35,8 +38,8 @@ module rds_trap_point_prop (
     input logic [     `RDS_QUEUE_W+`RDS_IDX_W-1:0] aw_job_reg,
     input logic [                             3:0] issue_tail_reg,
     input logic [                             3:0] issue_resp_reg,
-    input logic [                             2:0] issue_src_reg [0:7],
-    input logic [     `RDS_QUEUE_W+`RDS_IDX_W-1:0] issue_job_reg [0:7]
+    input logic [                             2:0] issue_src_reg   [0:7],
+    input logic [     `RDS_QUEUE_W+`RDS_IDX_W-1:0] issue_job_reg   [0:7]
 );
 
   localparam int ENGINES = `RDS_NUM_ARRAYS;
@@ -82,6 +85,16 @@ module rds_trap_point_prop (
   wire [IDX_W-1:0] failed_gap = watched_seq - done_seq_o;
   wire failed_covers = done_valid_o && done_err_o && (done_queue_o == watched_queue) &&
       !failed_gap[IDX_W-1];
+
+  // Squash or failed record of any job, shown in this cycle
+  function automatic logic covers(input logic [QW-1:0] queue, input logic [IDX_W-1:0] seq);
+    logic [IDX_W-1:0] squash_from;
+    logic [IDX_W-1:0] failed_from;
+    squash_from = seq - squash_seq_i[queue*IDX_W+:IDX_W];
+    failed_from = seq - done_seq_o;
+    return (squash_i[queue] && !squash_from[IDX_W-1]) ||
+        (done_valid_o && done_err_o && (done_queue_o == queue) && !failed_from[IDX_W-1]);
+  endfunction
 
   logic squash_seen;
   logic failed_seen;
@@ -203,6 +216,8 @@ module rds_trap_point_prop (
   logic record_pending;
   logic [QW-1:0] pending_queue;
   logic [IDX_W-1:0] pending_seq;
+  logic pending_held;
+  logic pending_squashed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,9 +226,34 @@ module rds_trap_point_prop (
       record_pending <= 1'b1;
       pending_queue  <= ctx_queue(taken_ctx);
       pending_seq    <= ctx_seq(taken_ctx);
-    end else if (cpl_aw_take) begin
+      pending_held   <= taken_ctx[`RDS_CTX_HELD];
+    end else if (cpl_aw_take || record_path_drop) begin
       record_pending <= 1'b0;
     end
+  end
+
+  // Squash of the pending record's job seen since its take
+  wire pending_covered = covers(pending_queue, pending_seq);
+
+  always_ff @(posedge clk) begin
+    if (record_write) begin
+      pending_squashed <= covers(ctx_queue(taken_ctx), ctx_seq(taken_ctx));
+    end else if (record_pending) begin
+      pending_squashed <= pending_squashed || pending_covered;
+    end
+  end
+
+  // Dropped record, reported in the next cycle
+  logic dropped;
+  logic [QW-1:0] dropped_queue;
+  logic [IDX_W-1:0] dropped_seq;
+  logic dropped_held;
+
+  always_ff @(posedge clk) begin
+    dropped       <= rst_n && record_path_drop;
+    dropped_queue <= pending_queue;
+    dropped_seq   <= pending_seq;
+    dropped_held  <= pending_held;
   end
 
   always_comb begin
@@ -233,6 +273,16 @@ module rds_trap_point_prop (
         assert (record_pending && (ctx_queue(record_ctx) == pending_queue) &&
                 (ctx_seq(record_ctx) == pending_seq));
       end
+
+      // No record loaded once its squash has been seen after its take
+      if (cpl_aw_take) assert (!pending_squashed);
+
+      // A record is dropped only for its squash, and leaves as a squashed job
+      if (record_path_drop) assert (record_pending && pending_squashed);
+      if (dropped) begin
+        assert (done_valid_o && !done_err_o && (done_queue_o == dropped_queue) &&
+                (done_seq_o == dropped_seq) && (rel_valid_o == dropped_held));
+      end
     end
   end
 
@@ -246,6 +296,7 @@ module rds_trap_point_prop (
       cover (record_watched);
       cover (cpl_aw_take && is_watched(ctx_queue(record_ctx), ctx_seq(record_ctx)));
       cover (failed_seen && (cpl_valid_i != '0));
+      cover (record_path_drop && is_watched(pending_queue, pending_seq));
     end
   end
 
@@ -273,6 +324,8 @@ module rds_trap_point_prop (
       assert (record_pending == ((record_path != 3'd0) && (record_path != 3'd5)));
       if (record_pending) begin
         assert ((ctx_queue(record_ctx) == pending_queue) && (ctx_seq(record_ctx) == pending_seq));
+        assert (record_ctx[`RDS_CTX_HELD] == pending_held);
+        assert (record_drop_reg == pending_squashed);
       end
     end
   end
@@ -280,38 +333,41 @@ module rds_trap_point_prop (
 endmodule
 
 bind rds_wrback rds_trap_point_prop u_trap_point_prop (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cpl_valid_i   (cpl_valid_i),
-    .cpl_ready_o   (cpl_ready_o),
-    .cpl_ctx_i     (cpl_ctx_i),
-    .rb_valid_i    (rb_valid_i),
-    .rb_ready_o    (rb_ready_o),
-    .rb_queue_i    (rb_queue_i),
-    .rb_seq_i      (rb_seq_i),
-    .squash_i      (squash_i),
-    .squash_seq_i  (squash_seq_i),
-    .done_valid_o  (done_valid_o),
-    .done_err_o    (done_err_o),
-    .done_queue_o  (done_queue_o),
-    .done_seq_o    (done_seq_o),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_bresp   (m_axi_bresp),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .cpl_aw_take   (cpl_aw_take),
-    .record_take   (u_cpl.take),
-    .record_drop   (u_cpl.take_drop),
-    .record_leader (u_cpl.chosen),
-    .record_ctx    (u_cpl.ctx_reg),
-    .record_path   (u_cpl.path_reg),
-    .turn_reg      (turn_reg),
-    .aw_valid_reg  (aw_valid_reg),
-    .aw_src_reg    (aw_src_reg),
-    .aw_job_reg    (aw_job_reg),
-    .issue_tail_reg(issue_tail_reg),
-    .issue_resp_reg(issue_resp_reg),
-    .issue_src_reg (issue_src_reg),
-    .issue_job_reg (issue_job_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cpl_valid_i     (cpl_valid_i),
+    .cpl_ready_o     (cpl_ready_o),
+    .cpl_ctx_i       (cpl_ctx_i),
+    .rb_valid_i      (rb_valid_i),
+    .rb_ready_o      (rb_ready_o),
+    .rb_queue_i      (rb_queue_i),
+    .rb_seq_i        (rb_seq_i),
+    .squash_i        (squash_i),
+    .squash_seq_i    (squash_seq_i),
+    .done_valid_o    (done_valid_o),
+    .done_err_o      (done_err_o),
+    .rel_valid_o     (rel_valid_o),
+    .done_queue_o    (done_queue_o),
+    .done_seq_o      (done_seq_o),
+    .m_axi_awvalid   (m_axi_awvalid),
+    .m_axi_awready   (m_axi_awready),
+    .m_axi_bresp     (m_axi_bresp),
+    .m_axi_bvalid    (m_axi_bvalid),
+    .m_axi_bready    (m_axi_bready),
+    .cpl_aw_take     (cpl_aw_take),
+    .record_take     (u_cpl.take),
+    .record_drop     (u_cpl.take_drop),
+    .record_path_drop(u_cpl.path_drop),
+    .record_drop_reg (u_cpl.rec_drop_reg),
+    .record_leader   (u_cpl.chosen),
+    .record_ctx      (u_cpl.ctx_reg),
+    .record_path     (u_cpl.path_reg),
+    .turn_reg        (turn_reg),
+    .aw_valid_reg    (aw_valid_reg),
+    .aw_src_reg      (aw_src_reg),
+    .aw_job_reg      (aw_job_reg),
+    .issue_tail_reg  (issue_tail_reg),
+    .issue_resp_reg  (issue_resp_reg),
+    .issue_src_reg   (issue_src_reg),
+    .issue_job_reg   (issue_job_reg)
 );

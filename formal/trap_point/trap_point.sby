@@ -17,6 +17,10 @@
 #     failed completion record of its queue at or before it, has been seen
 #   - each completion record loaded on the address channel belongs to the
 #     completion last taken for a record, and is loaded once
+#   - no completion record is loaded once a squash or a failed record that
+#     covers its job has been seen since its take
+#   - such a record is dropped instead, only then, and in the next cycle its
+#     job leaves through the done port as a squashed job with its set released
 # The writer judges headers and completions a cycle ahead, so "seen" means
 # shown in the previous cycle. A squash range starts one past the trapped
 # job, so the trap record of the trapping job is never inside it.
