@@ -36,18 +36,24 @@ if [[ -z ${MACRO_LIBS+set} ]]; then
 fi
 SYNTH_LIBS+=$MACRO_LIBS
 SYNTH_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
-export SYNTH_LIBS SYNTH_DONT_USE
+SYNTH_MACRO_LIBS=$MACRO_LIBS
+SYNTH_KEEP_MODULES=${KEEP_MODULES:-}
+export SYNTH_LIBS SYNTH_DONT_USE SYNTH_MACRO_LIBS SYNTH_KEEP_MODULES
 
 # Synthesize
 mkdir -p "$out_dir"
 echo "synth: $top from $file_list into $out_dir"
+[[ -n $SYNTH_KEEP_MODULES ]] && echo "synth: built once and kept: $SYNTH_KEEP_MODULES"
 status=0
+start=$SECONDS
 gatesyn "$tools_dir/synth.tcl" "$top" "$out_dir" "$file_list" "$sdc_file" "$threads" \
   2>&1 | tee "$out_dir/synth.log" || status=$?
+echo "synth: ran $((SECONDS - start)) s"
 if [[ $status -ne 0 || ! -f $out_dir/summary.txt ]]; then
   echo "synth: $top failed, see $out_dir/synth.log" >&2
   exit 1
 fi
+echo "run_s $((SECONDS - start))" >> "$out_dir/summary.txt"
 
 # Judge the slack of the timing report
 # The run's own closing estimate (FLOW-040) can differ from the timing report by
@@ -55,8 +61,9 @@ fi
 grep '\[FLOW-040\]' "$out_dir/synth.log" | sed 's/^Note: /synth: /' || true
 slack=$(awk '$1 == "worst_slack_ps" {print $2}' "$out_dir/summary.txt")
 cells=$(awk '$1 == "cells" {print $2}' "$out_dir/summary.txt")
+macros=$(awk '$1 == "macros" {print $2}' "$out_dir/summary.txt")
 if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
-  echo "FAIL  synth-$top  (slack $slack ps, $cells cells)"
+  echo "FAIL  synth-$top  (slack $slack ps, $cells cells, $macros macros)"
   exit 1
 fi
-echo "PASS  synth-$top  (slack $slack ps, $cells cells)"
+echo "PASS  synth-$top  (slack $slack ps, $cells cells, $macros macros)"

@@ -3,6 +3,8 @@
 lassign $argv top out_dir file_list sdc_file threads
 set libs $::env(SYNTH_LIBS)
 set dont_use $::env(SYNTH_DONT_USE)
+set macro_libs $::env(SYNTH_MACRO_LIBS)
+set keep_modules $::env(SYNTH_KEEP_MODULES)
 
 # Take a list path from the current folder, else from the list's own folder
 proc list_path {list_dir word} {
@@ -41,6 +43,13 @@ foreach pattern $dont_use {
   set_dont_use $pattern
 }
 read_rtl -top $top {*}$read_options $sources
+
+# Build each kept module once, for all its places
+# Nothing is optimised across their ports, and the whole design is still
+# timed at the end, so the worst slack covers the paths between them.
+if {[llength $keep_modules] > 0} {
+  set_keep_hierarchy -ports {*}$keep_modules
+}
 set_reset_inputs rst_n
 set_design_rules -same_polarity
 set_thread_count $threads
@@ -54,21 +63,50 @@ read_sdc $sdc_file
 set_layout_estimate -figures {latency 0}
 # The balanced goal leaves ripple adders in the PE lane loop, which miss by
 # 100 to 160 ps inside a full array. The speed goal costs about 15% area.
-synthesize -goal speed
+# Kept modules turn off the free period of the speed goal, so such runs ask
+# for the same trade-off (3) by name.
+if {[llength $keep_modules] > 0} {
+  synthesize -tradeoff 3
+} else {
+  synthesize -goal speed
+}
 write_netlist $out_dir/$top.v
 
 # Write reports
 report_checks -path_count 10 > $out_dir/timing.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_cell_usage > $out_dir/cells.rpt
+report_cell_usage -flat > $out_dir/cells_flat.rpt
+report_results > $out_dir/results.rpt
+
+# Count cells and macros of the flattened design
+# Kept modules are counted in every place, as a layout would hold them.
+set cells 0
+set macros 0
+set macro_names {}
+foreach lib $macro_libs {
+  lappend macro_names [file rootname [file tail $lib]]
+}
+set handle [open $out_dir/cells_flat.rpt]
+foreach line [split [read $handle] \n] {
+  if {[regexp {^\s*(\d+)\s+[0-9.]+\s+cells\s*$} $line -> count]} {
+    set cells $count
+  } elseif {[regexp {^\s*(\d+)\s+[0-9.]+\s+(\S+)\s*$} $line -> count name]} {
+    if {[lsearch -exact $macro_names $name] >= 0} {
+      incr macros $count
+    }
+  }
+}
+close $handle
 set slack [format %.1f [worst_slack -max]]
-set cells [llength [get_cells -hierarchical *]]
 set summary [open $out_dir/summary.txt w]
 puts $summary "top $top"
 puts $summary "worst_slack_ps $slack"
 puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary "kept_modules [llength $keep_modules]"
 close $summary
 
 # Show the worst paths
 report_checks -path_count 3
-puts "worst slack $slack ps, $cells cells"
+puts "worst slack $slack ps, $cells cells, $macros macros"
