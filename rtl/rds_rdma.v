@@ -101,6 +101,10 @@ module rds_rdma #(
   reg [REQUESTERS*BEAT_W-1:0] drained_next;
   reg [REQ_W-1:0] drain_last_reg;
   reg [REQ_W-1:0] drain_last_next;
+  reg [(1<<REQ_W)-1:0] head_valid_padded;
+  reg [(1<<REQ_W)*ID_W-1:0] head_padded;
+  reg [(1<<REQ_W)*ID_W-1:0] tail_padded;
+  reg [(1<<REQ_W)*BEAT_W-1:0] drained_padded;
 
   // Requester picked for the next read
   reg select_valid_reg;
@@ -154,6 +158,20 @@ module rds_rdma #(
   reg [BEAT_W-1:0] beat_count;
   reg [BEAT_W-1:0] beat_drained;
   reg [ID_W-1:0] tail_id;
+
+  // Pad the order state to every value of a requester index
+  // Reads by a registered index then stay inside the vector, and the spare
+  // entries read as zero.
+  always @(*) begin
+    head_valid_padded = {(1 << REQ_W) {1'b0}};
+    head_padded = {((1 << REQ_W) * ID_W) {1'b0}};
+    tail_padded = {((1 << REQ_W) * ID_W) {1'b0}};
+    drained_padded = {((1 << REQ_W) * BEAT_W) {1'b0}};
+    head_valid_padded[REQUESTERS-1:0] = head_valid_reg;
+    head_padded[REQUESTERS*ID_W-1:0] = head_reg;
+    tail_padded[REQUESTERS*ID_W-1:0] = tail_reg;
+    drained_padded[REQUESTERS*BEAT_W-1:0] = drained_reg;
+  end
 
   always @(*) begin
     split_busy_next = split_busy_reg;
@@ -251,7 +269,7 @@ module rds_rdma #(
     // Only an empty address register takes a burst, which keeps arready off
     // the address adder. One burst every other cycle is still plenty.
     issue   = split_busy_reg && id_found && !arvalid_reg;
-    tail_id = tail_reg[split_req_reg*ID_W+:ID_W];
+    tail_id = tail_padded[split_req_reg*ID_W+:ID_W];
     if (issue) begin
       arvalid_next = 1'b1;
       arid_next = id_free;
@@ -312,8 +330,8 @@ module rds_rdma #(
 
     // Read the picked requester's next beat
     if (select_valid_reg) begin
-      drain_id = head_reg[select_req_reg*ID_W+:ID_W];
-      drain_beat = drained_reg[select_req_reg*BEAT_W+:BEAT_W];
+      drain_id = head_padded[select_req_reg*ID_W+:ID_W];
+      drain_beat = drained_padded[select_req_reg*BEAT_W+:BEAT_W];
       drain_done = (drain_beat + 5'd1 == len_reg[drain_id*BEAT_W+:BEAT_W]);
       rob_re = 1'b1;
       rob_raddr = {drain_id, drain_beat[3:0]};
@@ -337,7 +355,7 @@ module rds_rdma #(
     // A burst that joins an order whose only entry leaves in this cycle
     // becomes its head.
     if (issue) begin
-      if (head_valid_reg[split_req_reg] &&
+      if (head_valid_padded[split_req_reg] &&
           !(drain_done && select_req_reg == split_req_reg && !link_valid_reg[drain_id])) begin
         link_next[tail_id*ID_W+:ID_W] = id_free;
         link_valid_next[tail_id] = 1'b1;

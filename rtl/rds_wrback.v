@@ -217,8 +217,10 @@ module rds_wrback (
   // Request the address channel
   // An error response in this cycle stops the engine's next header at once,
   // before the engine itself has seen it.
-  reg [SOURCES-1:0] request;
+  // The pick reads it with a 3-bit index, so it has all eight entries.
+  reg [(1<<SRC_W)-1:0] request;
   always @* begin
+    request = {(1 << SRC_W) {1'b0}};
     for (e = 0; e < ENGINES; e = e + 1) begin
       request[e] = rb_valid_i[e] && judged_reg[e] && verdict_reg[e] &&
           (rb_queue_i[e*QW+:QW] == judged_queue_reg[e*QW+:QW]) &&
