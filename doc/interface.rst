@@ -432,6 +432,12 @@ Global registers
      - RO
      - 0
      - ignored queue commands and ring writes
+   * - ``0x00AC``
+     - 31:0
+     - STAT_TRAPS
+     - RO
+     - 0
+     - halts of all queues
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -1111,7 +1117,9 @@ at the earliest in the cycle after the current job's forward pass ends.
 A forward pass that ends before the job's last anti-diagonal, on Z-drop, a
 trap or a squash, takes none of the job's remaining residues, which are
 dropped. After a Z-drop or a trap, the group computes anti-diagonal 0 of its
-next job at most 21 cycles after the anti-diagonal on which the job ended.
+next job at most 21 cycles after the anti-diagonal on which the job ended,
+which is the terminating anti-diagonal for a Z-drop and the trap's
+anti-diagonal ``r`` (one past LAST_D) for a trap.
 The cycles are counted between the direction bytes of the two anti-diagonals
 at the output of the alignment core, with the next job dispatched and its
 first residues waiting, and with the ended job's result taken as soon as the
@@ -1256,15 +1264,36 @@ partitions:
    and walks. Their records and completion records are written afterwards as
    usual.
 3. Meanwhile the leader of each new group picks, validates against the new
-   partition and prefetches its first job.
+   partition and prefetches its first job (descriptor and first sequence
+   bursts).
 4. The partition changes as soon as the last forward pass and the last walk
-   on the affected arrays have ended. CURRENT takes the new code, PENDING
-   clears and IRQ_STATUS.RECONF is set.
+   on the affected arrays have ended. The chain, the sequencers and the
+   feeders take the new partition on one clock edge. In that cycle CURRENT
+   takes the new code, PENDING clears and IRQ_STATUS.RECONF is set.
 5. Each new group starts the first anti-diagonal of its first job within 64
    cycles of that end.
 
-Arrays that are not affected keep running and lose no cycles. A halted queue
-stays halted across the change.
+The drain ends in the first cycle from which every affected array is idle
+(its STATUS.ACTIVE bit clear) and holds no job validated for the old
+partition. PENDING clears 3 cycles later. The 64 cycles of step 5 run from
+the end of the drain to the cycle in which the direction bytes of
+anti-diagonal 0 of the new group's first job leave the alignment core. They
+apply to a job that was dispatched before the end of the drain and whose
+first residues had arrived by then.
+
+Arrays that are not affected keep running and lose no cycles. Their groups
+pick in every cycle of the change, including the cycle after the write, and
+their jobs start as they would without it. Only the leaders of affected
+arrays skip the pick in the cycle after an accepted write.
+
+A queue that is halting or halted keeps its state, its ENABLE and its trap
+registers across the change. The halt has already squashed its jobs younger
+than the trapped job. A job older than the trapped job that waits to start on
+an affected array is not squashed back, because its completion record must
+come before the trap record, so it runs under the old partition and the
+change takes effect after it. After RESUME or SKIP the queue's jobs run on the
+group of its home array under the new partition, or park when their width
+does not fit.
 
 Steering
 ~~~~~~~~
@@ -1507,11 +1536,19 @@ cleared by reset.
      - rejected publish commands
    * - STAT_IGNORED
      - ignored queue commands and ring writes
+   * - STAT_TRAPS
+     - halts of all queues, on a trap or a failed completion record, with
+       every queue that halts in a cycle counted
 
 Busy cycles depend on memory timing. A job squashed during its forward pass
 adds no cells. A job whose completion record fails still adds its cells,
 because its forward pass ended before the write. Without squashes, the sum of
 STAT_CELLS equals the sum of CELLS over the completion records written.
+
+STAT_TRAPS counts every halt, including one of a queue that is already
+halting. An older job that traps while its queue halts for a younger one
+therefore adds a second count, and so does a trap record whose write fails.
+STAT_TRAPS already includes a halt when you read the queue as halted.
 
 Where requests meet
 -------------------

@@ -24,6 +24,13 @@ module rds_feeder #(
     output wire [`RDS_CAUSE_W-1:0] disp_cause_o,
     output wire [             1:0] disp_band_o,
 
+    // Dispatch fault, to the trap unit
+    output wire                    fault_valid_o,
+    output wire [`RDS_QUEUE_W-1:0] fault_queue_o,
+    output wire [  `RDS_IDX_W-1:0] fault_seq_o,
+    output wire [  `RDS_IDX_W-1:0] fault_index_o,
+    output wire [`RDS_CAUSE_W-1:0] fault_cause_o,
+
     // Parameter set
     output wire                       acq_valid_o,
     output wire [     `RDS_SET_W-1:0] acq_set_o,
@@ -35,27 +42,16 @@ module rds_feeder #(
     output wire [     `RDS_SYM_W-1:0] rd_sym_o,
     input  wire [`RDS_PROF_ROW_W-1:0] rd_row_i,
 
-    // Query reads
-    output wire                       qreq_valid_o,
-    input  wire                       qreq_ready_i,
-    output wire [`RDS_AXI_ADDR_W-1:0] qreq_addr_o,
-    output wire [               15:0] qreq_len_o,
-    input  wire                       qrsp_valid_i,
-    output wire                       qrsp_ready_o,
-    input  wire [`RDS_AXI_DATA_W-1:0] qrsp_data_i,
-    input  wire                       qrsp_err_i,
-    input  wire                       qrsp_last_i,
-
-    // Target reads
-    output wire                       treq_valid_o,
-    input  wire                       treq_ready_i,
-    output wire [`RDS_AXI_ADDR_W-1:0] treq_addr_o,
-    output wire [               15:0] treq_len_o,
-    input  wire                       trsp_valid_i,
-    output wire                       trsp_ready_o,
-    input  wire [`RDS_AXI_DATA_W-1:0] trsp_data_i,
-    input  wire                       trsp_err_i,
-    input  wire                       trsp_last_i,
+    // Sequence reads, one requester a job slot
+    output wire [                  1:0] req_valid_o,
+    input  wire [                  1:0] req_ready_i,
+    output wire [2*`RDS_AXI_ADDR_W-1:0] req_addr_o,
+    output wire [             2*16-1:0] req_len_o,
+    input  wire [                  1:0] rsp_valid_i,
+    output wire [                  1:0] rsp_ready_o,
+    input  wire [2*`RDS_AXI_DATA_W-1:0] rsp_data_i,
+    input  wire [                  1:0] rsp_err_i,
+    input  wire [                  1:0] rsp_last_i,
 
     // Core job and streams
     output wire                       job_valid_o,
@@ -181,6 +177,28 @@ module rds_feeder #(
   wire [1:0] t_idle;
   wire t_room;
 
+  // Stream reads
+  wire q_req_valid;
+  wire q_req_ready;
+  wire [`RDS_AXI_ADDR_W-1:0] q_req_addr;
+  wire [15:0] q_req_len;
+  wire q_req_slot;
+  wire q_rsp_valid;
+  wire [`RDS_AXI_DATA_W-1:0] q_rsp_data;
+  wire q_rsp_err;
+  wire q_rsp_last;
+  wire q_rsp_slot;
+  wire t_req_valid;
+  wire t_req_ready;
+  wire [`RDS_AXI_ADDR_W-1:0] t_req_addr;
+  wire [15:0] t_req_len;
+  wire t_req_slot;
+  wire t_rsp_valid;
+  wire [`RDS_AXI_DATA_W-1:0] t_rsp_data;
+  wire t_rsp_err;
+  wire t_rsp_last;
+  wire t_rsp_slot;
+
   rds_feeder_dispatch #(
       .BEAT_ADDR_W(BEAT_ADDR_W),
       .BEATS_W    (BEATS_W)
@@ -196,6 +214,11 @@ module rds_feeder #(
       .disp_status_o     (disp_status_o),
       .disp_cause_o      (disp_cause_o),
       .disp_band_o       (disp_band_o),
+      .fault_valid_o     (fault_valid_o),
+      .fault_queue_o     (fault_queue_o),
+      .fault_seq_o       (fault_seq_o),
+      .fault_index_o     (fault_index_o),
+      .fault_cause_o     (fault_cause_o),
       .acq_valid_o       (acq_valid_o),
       .acq_set_o         (acq_set_o),
       .acq_grant_i       (acq_grant_i),
@@ -327,6 +350,71 @@ module rds_feeder #(
       .t_bad_o       (t_bad_o)
   );
 
+  // Put the reads of both streams of a slot on the requester of that slot
+  // A requester returns in its request order, so the reads of the next job
+  // never wait behind the stale reads of a job that ended early.
+  wire [1:0] pick_target;
+  wire [1:0] order_target;
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_reads
+      wire q_want = q_req_valid && (q_req_slot == g[0]);
+      wire t_want = t_req_valid && (t_req_slot == g[0]);
+      wire take = (q_want || t_want) && req_ready_i[g];
+      wire unused_order_valid;
+      wire unused_order_full;
+      wire [4:0] unused_order_count;
+
+      // Alternate the streams, and hold a pick that waits
+      reg target_first_reg;
+      always @(posedge clk) begin
+        if (!rst_n) target_first_reg <= 1'b0;
+        else if (take) target_first_reg <= !pick_target[g];
+        else if (q_want || t_want) target_first_reg <= pick_target[g];
+      end
+      assign pick_target[g] = t_want && (!q_want || target_first_reg);
+
+      assign req_valid_o[g] = q_want || t_want;
+      assign req_addr_o[g*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W] = pick_target[g] ? t_req_addr : q_req_addr;
+      assign req_len_o[g*16+:16] = pick_target[g] ? t_req_len : q_req_len;
+
+      // Stream of each read on the bus, in request order
+      rds_fifo #(
+          .WIDTH(1),
+          .DEPTH(16)
+      ) u_order (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push_i     (take),
+          .push_data_i(pick_target[g]),
+          .pop_i      (rsp_valid_i[g] && rsp_ready_o[g] && rsp_last_i[g]),
+          .valid_o    (unused_order_valid),
+          .head_o     (order_target[g]),
+          .full_o     (unused_order_full),
+          .count_o    (unused_order_count),
+          .drop_i     (2'b00)
+      );
+    end
+  endgenerate
+  assign q_req_ready = req_ready_i[q_req_slot] && !pick_target[q_req_slot];
+  assign t_req_ready = req_ready_i[t_req_slot] && pick_target[t_req_slot];
+
+  // Pass each return to its stream, slot 0 first when both slots return to one stream
+  wire [1:0] rsp_query = rsp_valid_i & ~order_target;
+  wire [1:0] rsp_target = rsp_valid_i & order_target;
+  assign rsp_ready_o[0] = rsp_valid_i[0];
+  assign rsp_ready_o[1] = order_target[1] ? rsp_target[1] && !rsp_target[0] : rsp_query[1] && !rsp_query[0];
+  assign q_rsp_valid = rsp_query != 2'b00;
+  assign q_rsp_slot = !rsp_query[0];
+  assign q_rsp_data = rsp_data_i[q_rsp_slot*`RDS_AXI_DATA_W+:`RDS_AXI_DATA_W];
+  assign q_rsp_err = rsp_err_i[q_rsp_slot];
+  assign q_rsp_last = rsp_last_i[q_rsp_slot];
+  assign t_rsp_valid = rsp_target != 2'b00;
+  assign t_rsp_slot = !rsp_target[0];
+  assign t_rsp_data = rsp_data_i[t_rsp_slot*`RDS_AXI_DATA_W+:`RDS_AXI_DATA_W];
+  assign t_rsp_err = rsp_err_i[t_rsp_slot];
+  assign t_rsp_last = rsp_last_i[t_rsp_slot];
+
   // Query stream
   rds_feeder_stream #(
       .BEAT_ADDR_W(BEAT_ADDR_W),
@@ -343,15 +431,16 @@ module rds_feeder #(
       .load_inwin_i    (q_load_inwin),
       .load_len_i      (q_load_len),
       .load_alpha_i    (load_alpha),
-      .req_valid_o     (qreq_valid_o),
-      .req_ready_i     (qreq_ready_i),
-      .req_addr_o      (qreq_addr_o),
-      .req_len_o       (qreq_len_o),
-      .rsp_valid_i     (qrsp_valid_i),
-      .rsp_ready_o     (qrsp_ready_o),
-      .rsp_data_i      (qrsp_data_i),
-      .rsp_err_i       (qrsp_err_i),
-      .rsp_last_i      (qrsp_last_i),
+      .req_valid_o     (q_req_valid),
+      .req_ready_i     (q_req_ready),
+      .req_addr_o      (q_req_addr),
+      .req_len_o       (q_req_len),
+      .req_slot_o      (q_req_slot),
+      .rsp_valid_i     (q_rsp_valid),
+      .rsp_data_i      (q_rsp_data),
+      .rsp_err_i       (q_rsp_err),
+      .rsp_last_i      (q_rsp_last),
+      .rsp_slot_i      (q_rsp_slot),
       .cut_i           (cut),
       .idle_o          (q_idle),
       .room_i          (q_room),
@@ -380,15 +469,16 @@ module rds_feeder #(
       .load_inwin_i    (t_load_inwin),
       .load_len_i      (t_load_len),
       .load_alpha_i    (load_alpha),
-      .req_valid_o     (treq_valid_o),
-      .req_ready_i     (treq_ready_i),
-      .req_addr_o      (treq_addr_o),
-      .req_len_o       (treq_len_o),
-      .rsp_valid_i     (trsp_valid_i),
-      .rsp_ready_o     (trsp_ready_o),
-      .rsp_data_i      (trsp_data_i),
-      .rsp_err_i       (trsp_err_i),
-      .rsp_last_i      (trsp_last_i),
+      .req_valid_o     (t_req_valid),
+      .req_ready_i     (t_req_ready),
+      .req_addr_o      (t_req_addr),
+      .req_len_o       (t_req_len),
+      .req_slot_o      (t_req_slot),
+      .rsp_valid_i     (t_rsp_valid),
+      .rsp_data_i      (t_rsp_data),
+      .rsp_err_i       (t_rsp_err),
+      .rsp_last_i      (t_rsp_last),
+      .rsp_slot_i      (t_rsp_slot),
       .cut_i           (cut),
       .idle_o          (t_idle),
       .room_i          (t_room),

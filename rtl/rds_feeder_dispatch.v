@@ -20,6 +20,13 @@ module rds_feeder_dispatch #(
     output wire [`RDS_CAUSE_W-1:0] disp_cause_o,
     output wire [             1:0] disp_band_o,
 
+    // Dispatch fault, to the trap unit
+    output wire                    fault_valid_o,
+    output wire [`RDS_QUEUE_W-1:0] fault_queue_o,
+    output wire [  `RDS_IDX_W-1:0] fault_seq_o,
+    output wire [  `RDS_IDX_W-1:0] fault_index_o,
+    output wire [`RDS_CAUSE_W-1:0] fault_cause_o,
+
     // Parameter set
     output wire                     acq_valid_o,
     output wire [   `RDS_SET_W-1:0] acq_set_o,
@@ -350,6 +357,13 @@ module rds_feeder_dispatch #(
 
   assign trap_valid_o = trap_valid_reg;
   assign trap_ctx_o = trap_ctx_reg;
+
+  // Report a dispatch trap with the answer, from the context of its record
+  assign fault_valid_o = disp_valid_reg && (disp_status_reg == `RDS_DISP_TRAP);
+  assign fault_queue_o = trap_ctx_reg[`RDS_CTX_QUEUE];
+  assign fault_seq_o = trap_ctx_reg[`RDS_CTX_SEQ];
+  assign fault_index_o = trap_ctx_reg[`RDS_CTX_DIDX];
+  assign fault_cause_o = trap_ctx_reg[`RDS_CTX_CAUSE];
 
   // A dispatched job holds its set from here on
   reg [`RDS_CTX_W-1:0] load_ctx;

@@ -20,16 +20,17 @@ module rds_feeder_stream #(
     input wire [`RDS_COORD_W-1:0] load_len_i,
     input wire                    load_alpha_i,
 
-    // Sequence reads
+    // Sequence reads, whose returns are always taken
     output wire                       req_valid_o,
     input  wire                       req_ready_i,
     output wire [`RDS_AXI_ADDR_W-1:0] req_addr_o,
     output wire [               15:0] req_len_o,
+    output wire                       req_slot_o,
     input  wire                       rsp_valid_i,
-    output wire                       rsp_ready_o,
     input  wire [`RDS_AXI_DATA_W-1:0] rsp_data_i,
     input  wire                       rsp_err_i,
     input  wire                       rsp_last_i,
+    input  wire                       rsp_slot_i,
 
     // Slot of a dropped job, and the slots free for a new job
     input  wire [1:0] cut_i,
@@ -52,8 +53,8 @@ module rds_feeder_stream #(
   localparam PTR_W = 5;
   localparam COUNT_W = 6;
   localparam BUF_W = `RDS_AXI_DATA_W + 1;
-  localparam TAGS = 8;
   localparam TAG_COUNT_W = 4;
+  localparam [TAG_COUNT_W-1:0] TAGS = 4'd8;
   localparam [COUNT_W-1:0] HALF_BEATS = 6'd32;
   localparam [BEATS_W-1:0] CHUNK_BEATS = 11'd16;
 
@@ -82,46 +83,42 @@ module rds_feeder_stream #(
   reg [SLOTS*PTR_W-1:0] wptr_next;
   reg [SLOTS*PTR_W-1:0] rptr_reg;
   reg [SLOTS*PTR_W-1:0] rptr_next;
-  reg [SLOTS*4-1:0] lane0_reg;
-  reg [SLOTS*4-1:0] lane0_next;
-  reg [SLOTS*2-1:0] sub0_reg;
-  reg [SLOTS*2-1:0] sub0_next;
-  reg [SLOTS*`RDS_COORD_W-1:0] inwin_reg;
-  reg [SLOTS*`RDS_COORD_W-1:0] inwin_next;
   reg [SLOTS*`RDS_COORD_W-1:0] len_reg;
   reg [SLOTS*`RDS_COORD_W-1:0] len_next;
 
-  // Request register and the slot of each request in flight
+  // Request register
   reg req_valid_reg;
   reg req_valid_next;
   reg [BEAT_ADDR_W-1:0] req_beat_reg;
   reg [BEAT_ADDR_W-1:0] req_beat_next;
   reg [4:0] req_beats_reg;
   reg [4:0] req_beats_next;
-  wire tag_full;
-  wire tag_slot;
-  wire unused_tag_valid;
-  wire [3:0] unused_tag_count;
+  reg req_slot_reg;
+  reg req_slot_next;
 
-  // Unpacker
+  // Unpack position of each slot, set up at dispatch
+  // The slot that is not being unpacked reads its first beat ahead, so that
+  // it can hand out its first residue in the cycle after the older job ends.
+  reg [SLOTS*`RDS_COORD_W-1:0] produced_reg;
+  reg [SLOTS*`RDS_COORD_W-1:0] produced_next;
+  reg [SLOTS*`RDS_COORD_W-1:0] win_left_reg;
+  reg [SLOTS*`RDS_COORD_W-1:0] win_left_next;
+  reg [SLOTS*4-1:0] lane_reg;
+  reg [SLOTS*4-1:0] lane_next;
+  reg [SLOTS*2-1:0] sub_reg;
+  reg [SLOTS*2-1:0] sub_next;
+  reg [SLOTS-1:0] beat_valid_reg;
+  reg [SLOTS-1:0] beat_valid_next;
+  reg [SLOTS*BUF_W-1:0] beat_reg;
+  reg [SLOTS*BUF_W-1:0] beat_next;
+
+  // Unpacker, and the buffer read in flight
   reg unpack_slot_reg;
   reg unpack_slot_next;
-  reg active_reg;
-  reg active_next;
-  reg [`RDS_COORD_W-1:0] produced_reg;
-  reg [`RDS_COORD_W-1:0] produced_next;
-  reg [`RDS_COORD_W-1:0] win_left_reg;
-  reg [`RDS_COORD_W-1:0] win_left_next;
-  reg [3:0] lane_reg;
-  reg [3:0] lane_next;
-  reg [1:0] sub_reg;
-  reg [1:0] sub_next;
-  reg beat_valid_reg;
-  reg beat_valid_next;
-  reg [BUF_W-1:0] beat_reg;
-  reg [BUF_W-1:0] beat_next;
   reg read_pending_reg;
   reg read_pending_next;
+  reg read_slot_reg;
+  reg read_slot_next;
 
   // Dropped slots that the unpacker has not reached yet
   reg [SLOTS-1:0] skip_reg;
@@ -135,6 +132,8 @@ module rds_feeder_stream #(
   reg [SLOTS*TAG_COUNT_W-1:0] out_next;
   reg [SLOTS*TAG_COUNT_W-1:0] stale_reg;
   reg [SLOTS*TAG_COUNT_W-1:0] stale_next;
+  wire [TAG_COUNT_W-1:0] out_total = out_reg[0+:TAG_COUNT_W] + out_reg[TAG_COUNT_W+:TAG_COUNT_W];
+  wire tag_full = out_total >= TAGS;
 
   // Buffer ports
   reg buf_we;
@@ -159,17 +158,24 @@ module rds_feeder_stream #(
   reg [COUNT_W-1:0] slot_held;
   reg [COUNT_W-1:0] slot_count;
   reg [PTR_W-1:0] slot_ptr;
+  reg front;
+  reg back;
+  reg front_live;
+  reg [`RDS_COORD_W-1:0] win_left;
+  reg [`RDS_COORD_W-1:0] produced;
+  reg [3:0] lane;
+  reg [1:0] sub;
   reg [BUF_W-1:0] cur_beat;
   reg cur_valid;
   reg produce;
   reg from_window;
   reg beat_end;
   reg fetch;
+  reg fetch_slot;
   reg [7:0] cur_byte;
   reg [`RDS_SYM_W-1:0] sym;
   reg sym_bad;
   reg done;
-  reg cut_active;
 
   always @(*) begin
     loaded_next = loaded_reg;
@@ -185,22 +191,20 @@ module rds_feeder_stream #(
     avail_next = avail_reg;
     wptr_next = wptr_reg;
     rptr_next = rptr_reg;
-    lane0_next = lane0_reg;
-    sub0_next = sub0_reg;
-    inwin_next = inwin_reg;
     len_next = len_reg;
     req_valid_next = req_valid_reg;
     req_beat_next = req_beat_reg;
     req_beats_next = req_beats_reg;
-    unpack_slot_next = unpack_slot_reg;
-    active_next = active_reg;
+    req_slot_next = req_slot_reg;
     produced_next = produced_reg;
     win_left_next = win_left_reg;
     lane_next = lane_reg;
     sub_next = sub_reg;
     beat_valid_next = beat_valid_reg;
     beat_next = beat_reg;
+    unpack_slot_next = unpack_slot_reg;
     read_pending_next = 1'b0;
+    read_slot_next = read_slot_reg;
     skip_next = skip_reg;
     out_next = out_reg;
     stale_next = stale_reg;
@@ -215,8 +219,8 @@ module rds_feeder_stream #(
     produce = 1'b0;
     beat_end = 1'b0;
     fetch = 1'b0;
+    fetch_slot = 1'b0;
     done = 1'b0;
-    cut_active = active_reg && cut_i[unpack_slot_reg];
     sym = {`RDS_SYM_W{1'b0}};
     sym_bad = 1'b0;
     slot_ptr = {PTR_W{1'b0}};
@@ -228,24 +232,6 @@ module rds_feeder_stream #(
     chunk_slot = {BEATS_W{1'b0}};
     to_boundary = {BEATS_W{1'b0}};
     write_slot = 1'b0;
-    cur_valid = 1'b0;
-    cur_beat = {BUF_W{1'b0}};
-    cur_byte = 8'd0;
-    from_window = 1'b0;
-
-    // Set up a slot
-    if (load_i) begin
-      loaded_next[load_slot_i] = 1'b1;
-      alpha_next[load_slot_i] = load_alpha_i;
-      req_addr_next[load_slot_i*BEAT_ADDR_W+:BEAT_ADDR_W] = load_beat_addr_i;
-      settle_next[load_slot_i] = 1'b1;
-      req_left_next[load_slot_i*BEATS_W+:BEATS_W] = load_beats_i;
-      read_left_next[load_slot_i*BEATS_W+:BEATS_W] = load_beats_i;
-      lane0_next[load_slot_i*4+:4] = load_lane_i;
-      sub0_next[load_slot_i*2+:2] = load_sub_i;
-      inwin_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = load_inwin_i;
-      len_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = load_len_i;
-    end
 
     // Cut requests at 256-byte boundaries and within the free half
     // Every request but the last ends on a boundary, so the next one starts
@@ -283,11 +269,12 @@ module rds_feeder_stream #(
       req_valid_next = 1'b1;
       req_beat_next = slot_addr;
       req_beats_next = chunk_slot[4:0];
+      req_slot_next = req_slot;
       req_left_next[req_slot*BEATS_W+:BEATS_W] = req_left_reg[req_slot*BEATS_W+:BEATS_W] - chunk_slot;
     end
 
     // Write each returned beat into the half of its slot
-    write_slot = tag_slot;
+    write_slot = rsp_slot_i;
     rsp_keep = rsp_valid_i && stale_reg[write_slot*TAG_COUNT_W+:TAG_COUNT_W] == {TAG_COUNT_W{1'b0}};
     rsp_end = rsp_valid_i && rsp_last_i;
     if (rsp_keep) begin
@@ -321,75 +308,89 @@ module rds_feeder_stream #(
         req_left_next[s*BEATS_W+:BEATS_W] = {BEATS_W{1'b0}};
         if (unpack_slot_reg == s[0]) begin
           unpack_slot_next = !unpack_slot_reg;
-          active_next = 1'b0;
         end else begin
           skip_next[s] = 1'b1;
         end
       end
     end
 
-    // Start unpacking the next job, or pass over a dropped one
-    if (!active_reg && skip_reg[unpack_slot_reg]) begin
-      skip_next[unpack_slot_reg] = 1'b0;
-      unpack_slot_next = !unpack_slot_reg;
-    end else if (!active_reg && loaded_reg[unpack_slot_reg] && !cut_i[unpack_slot_reg]) begin
-      active_next = 1'b1;
-      produced_next = {`RDS_COORD_W{1'b0}};
-      win_left_next = inwin_reg[unpack_slot_reg*`RDS_COORD_W+:`RDS_COORD_W];
-      lane_next = lane0_reg[unpack_slot_reg*4+:4];
-      sub_next = sub0_reg[unpack_slot_reg*2+:2];
-      beat_valid_next = 1'b0;
+    // Pass over a dropped job that the unpacker has reached
+    front = unpack_slot_reg;
+    back  = !unpack_slot_reg;
+    if (!loaded_reg[front] && skip_reg[front]) begin
+      skip_next[front] = 1'b0;
+      unpack_slot_next = back;
     end
 
-    // Take the beat read last cycle straight from the buffer
-    cur_valid = beat_valid_reg || read_pending_reg;
-    cur_beat = read_pending_reg ? buf_rdata : beat_reg;
-    cur_byte = cur_beat[lane_reg*8+:8];
-    from_window = win_left_reg != {`RDS_COORD_W{1'b0}};
+    // Current beat of the slot being unpacked, straight from the buffer when
+    // it was read last cycle
+    front_live = loaded_reg[front] && !cut_i[front];
+    win_left = win_left_reg[front*`RDS_COORD_W+:`RDS_COORD_W];
+    produced = produced_reg[front*`RDS_COORD_W+:`RDS_COORD_W];
+    lane = lane_reg[front*4+:4];
+    sub = sub_reg[front*2+:2];
+    cur_valid = beat_valid_reg[front] || (read_pending_reg && read_slot_reg == front);
+    cur_beat = (read_pending_reg && read_slot_reg == front) ? buf_rdata :
+        beat_reg[front*BUF_W+:BUF_W];
+    cur_byte = cur_beat[lane*8+:8];
+    from_window = win_left != {`RDS_COORD_W{1'b0}};
+
+    // Keep the beat read last cycle in the slot that read it
     if (read_pending_reg) begin
-      beat_valid_next = 1'b1;
-      beat_next = buf_rdata;
+      beat_valid_next[read_slot_reg] = 1'b1;
+      beat_next[read_slot_reg*BUF_W+:BUF_W] = buf_rdata;
     end
 
     // Unpack one residue
-    if (active_reg && !cut_active && room_i && (!from_window || cur_valid)) begin
+    if (front_live && room_i && (!from_window || cur_valid)) begin
       produce = 1'b1;
-      produced_next = produced_reg + 16'd1;
+      produced_next[front*`RDS_COORD_W+:`RDS_COORD_W] = produced + 16'd1;
       if (from_window) begin
-        sym = alpha_reg[unpack_slot_reg] ? cur_byte[`RDS_SYM_W-1:0] : {3'd0, cur_byte[sub_reg*2+:2]};
-        win_left_next = win_left_reg - 16'd1;
-        if (alpha_reg[unpack_slot_reg] || sub_reg == 2'd3) begin
-          lane_next = lane_reg + 4'd1;
-          beat_end  = lane_reg == 4'd15;
+        sym = alpha_reg[front] ? cur_byte[`RDS_SYM_W-1:0] : {3'd0, cur_byte[sub*2+:2]};
+        win_left_next[front*`RDS_COORD_W+:`RDS_COORD_W] = win_left - 16'd1;
+        if (alpha_reg[front] || sub == 2'd3) begin
+          lane_next[front*4+:4] = lane + 4'd1;
+          beat_end = lane == 4'd15;
         end
-        sub_next = sub_reg + 2'd1;
-        if (beat_end || win_left_reg == 16'd1) begin
-          beat_valid_next = 1'b0;
+        sub_next[front*2+:2] = sub + 2'd1;
+        if (beat_end || win_left == 16'd1) begin
+          beat_valid_next[front] = 1'b0;
         end
         sym_bad = cur_beat[`RDS_AXI_DATA_W];
       end else begin
         sym_bad = 1'b1;
       end
-      if (produced_next == len_reg[unpack_slot_reg*`RDS_COORD_W+:`RDS_COORD_W]) begin
+      if (produced + 16'd1 == len_reg[front*`RDS_COORD_W+:`RDS_COORD_W]) begin
         done = 1'b1;
-        active_next = 1'b0;
-        loaded_next[unpack_slot_reg] = 1'b0;
-        unpack_slot_next = !unpack_slot_reg;
+        loaded_next[front] = 1'b0;
+        unpack_slot_next = back;
       end
     end
 
-    // Read the next beat as the current one runs out
-    slot_count = avail_reg[unpack_slot_reg*COUNT_W+:COUNT_W];
-    slot_left  = read_left_reg[unpack_slot_reg*BEATS_W+:BEATS_W];
-    if (active_reg && !cut_active && slot_left != {BEATS_W{1'b0}} &&
-        slot_count != {COUNT_W{1'b0}} && (!cur_valid || (produce && beat_end))) begin
+    // Read the next beat as the current one runs out, and otherwise the
+    // first beat of the other slot
+    slot_count = avail_reg[front*COUNT_W+:COUNT_W];
+    slot_left  = read_left_reg[front*BEATS_W+:BEATS_W];
+    if (front_live && slot_left != {BEATS_W{1'b0}} && slot_count != {COUNT_W{1'b0}} &&
+        (!cur_valid || (produce && beat_end))) begin
       fetch = 1'b1;
-      slot_ptr = rptr_reg[unpack_slot_reg*PTR_W+:PTR_W];
+      fetch_slot = front;
+    end else if (loaded_reg[back] && !cut_i[back] && !beat_valid_reg[back] &&
+                 !(read_pending_reg && read_slot_reg == back) &&
+                 read_left_reg[back*BEATS_W+:BEATS_W] != {BEATS_W{1'b0}} &&
+                 avail_reg[back*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) begin
+      fetch = 1'b1;
+      fetch_slot = back;
+    end
+    if (fetch) begin
+      slot_ptr = rptr_reg[fetch_slot*PTR_W+:PTR_W];
       buf_re = 1'b1;
-      buf_raddr = {unpack_slot_reg, slot_ptr};
-      rptr_next[unpack_slot_reg*PTR_W+:PTR_W] = slot_ptr + 5'd1;
-      read_left_next[unpack_slot_reg*BEATS_W+:BEATS_W] = slot_left - 11'd1;
+      buf_raddr = {fetch_slot, slot_ptr};
+      rptr_next[fetch_slot*PTR_W+:PTR_W] = slot_ptr + 5'd1;
+      read_left_next[fetch_slot*BEATS_W+:BEATS_W] = read_left_reg[fetch_slot*BEATS_W+:BEATS_W] -
+          11'd1;
       read_pending_next = 1'b1;
+      read_slot_next = fetch_slot;
     end
 
     // Count beats held and beats waiting in each half
@@ -406,7 +407,7 @@ module rds_feeder_stream #(
           settle_next[s] = 1'b1;
         end
       end
-      if (fetch && unpack_slot_reg == s[0]) begin
+      if (fetch && fetch_slot == s[0]) begin
         slot_held  = slot_held - 6'd1;
         slot_count = slot_count - 6'd1;
       end
@@ -422,6 +423,22 @@ module rds_feeder_stream #(
         rptr_next[s*PTR_W+:PTR_W] = {PTR_W{1'b0}};
       end
     end
+
+    // Set up a slot
+    if (load_i) begin
+      loaded_next[load_slot_i] = 1'b1;
+      alpha_next[load_slot_i] = load_alpha_i;
+      req_addr_next[load_slot_i*BEAT_ADDR_W+:BEAT_ADDR_W] = load_beat_addr_i;
+      settle_next[load_slot_i] = 1'b1;
+      req_left_next[load_slot_i*BEATS_W+:BEATS_W] = load_beats_i;
+      read_left_next[load_slot_i*BEATS_W+:BEATS_W] = load_beats_i;
+      len_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = load_len_i;
+      produced_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = {`RDS_COORD_W{1'b0}};
+      win_left_next[load_slot_i*`RDS_COORD_W+:`RDS_COORD_W] = load_inwin_i;
+      lane_next[load_slot_i*4+:4] = load_lane_i;
+      sub_next[load_slot_i*2+:2] = load_sub_i;
+      beat_valid_next[load_slot_i] = 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -435,20 +452,18 @@ module rds_feeder_stream #(
       avail_reg <= {(SLOTS * COUNT_W) {1'b0}};
       wptr_reg <= {(SLOTS * PTR_W) {1'b0}};
       rptr_reg <= {(SLOTS * PTR_W) {1'b0}};
-      lane0_reg <= {(SLOTS * 4) {1'b0}};
-      sub0_reg <= {(SLOTS * 2) {1'b0}};
-      inwin_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
       len_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
       req_valid_reg <= 1'b0;
       req_beats_reg <= 5'd0;
+      req_slot_reg <= 1'b0;
+      produced_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
+      win_left_reg <= {(SLOTS * `RDS_COORD_W) {1'b0}};
+      lane_reg <= {(SLOTS * 4) {1'b0}};
+      sub_reg <= {(SLOTS * 2) {1'b0}};
+      beat_valid_reg <= {SLOTS{1'b0}};
       unpack_slot_reg <= 1'b0;
-      active_reg <= 1'b0;
-      produced_reg <= {`RDS_COORD_W{1'b0}};
-      win_left_reg <= {`RDS_COORD_W{1'b0}};
-      lane_reg <= 4'd0;
-      sub_reg <= 2'd0;
-      beat_valid_reg <= 1'b0;
       read_pending_reg <= 1'b0;
+      read_slot_reg <= 1'b0;
       skip_reg <= {SLOTS{1'b0}};
       out_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
       stale_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
@@ -462,20 +477,18 @@ module rds_feeder_stream #(
       avail_reg <= avail_next;
       wptr_reg <= wptr_next;
       rptr_reg <= rptr_next;
-      lane0_reg <= lane0_next;
-      sub0_reg <= sub0_next;
-      inwin_reg <= inwin_next;
       len_reg <= len_next;
       req_valid_reg <= req_valid_next;
       req_beats_reg <= req_beats_next;
-      unpack_slot_reg <= unpack_slot_next;
-      active_reg <= active_next;
+      req_slot_reg <= req_slot_next;
       produced_reg <= produced_next;
       win_left_reg <= win_left_next;
       lane_reg <= lane_next;
       sub_reg <= sub_next;
       beat_valid_reg <= beat_valid_next;
+      unpack_slot_reg <= unpack_slot_next;
       read_pending_reg <= read_pending_next;
+      read_slot_reg <= read_slot_next;
       skip_reg <= skip_next;
       out_reg <= out_next;
       stale_reg <= stale_next;
@@ -489,23 +502,6 @@ module rds_feeder_stream #(
     req_beat_reg <= req_beat_next;
     beat_reg <= beat_next;
   end
-
-  // Slot of each request on the bus, in request order
-  rds_fifo #(
-      .WIDTH(1),
-      .DEPTH(TAGS)
-  ) u_tags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (req_load),
-      .push_data_i(req_slot),
-      .pop_i      (rsp_end),
-      .valid_o    (unused_tag_valid),
-      .head_o     (tag_slot),
-      .full_o     (tag_full),
-      .count_o    (unused_tag_count),
-      .drop_i     (2'b00)
-  );
 
   // Stream buffer, one half of 32 beats a slot
   rds_ram_1r1w #(
@@ -524,7 +520,7 @@ module rds_feeder_stream #(
   assign req_valid_o = req_valid_reg;
   assign req_addr_o = {req_beat_reg, 4'd0};
   assign req_len_o = {7'd0, req_beats_reg, 4'd0};
-  assign rsp_ready_o = 1'b1;
+  assign req_slot_o = req_slot_reg;
   assign sym_valid_o = produce;
   assign sym_o = sym;
   assign sym_bad_o = sym_bad;

@@ -55,19 +55,10 @@ module rds_qmgr (
     input  wire [      `RDS_NUM_ARRAYS*`RDS_DISP_W-1:0] disp_status_i,
     input  wire [     `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] disp_cause_i,
     input  wire [                `RDS_NUM_ARRAYS*2-1:0] disp_band_i,
-    // Job starts of the group leaders, trap commits of their feeders (0 to 3)
-    // and traceback engines (4 to 7)
+    // Job starts of the group leaders
     input  wire [                  `RDS_NUM_ARRAYS-1:0] start_valid_i,
     input  wire [     `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] start_queue_i,
     input  wire [       `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] start_seq_i,
-    input  wire [                `RDS_NUM_ARRAYS*2-1:0] commit_valid_i,
-    input  wire [   `RDS_NUM_ARRAYS*2*`RDS_QUEUE_W-1:0] commit_queue_i,
-    input  wire [     `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_seq_i,
-    input  wire [     `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_index_i,
-    input  wire [   `RDS_NUM_ARRAYS*2*`RDS_CAUSE_W-1:0] commit_cause_i,
-    input  wire [                `RDS_NUM_ARRAYS*2-1:0] commit_last_ok_i,
-    input  wire [    `RDS_NUM_ARRAYS*2*`RDS_DIAG_W-1:0] commit_last_d_i,
-    input  wire [   `RDS_NUM_ARRAYS*2*`RDS_SCORE_W-1:0] commit_score_i,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] waiting_i,
     // Completions
     input  wire                                         done_valid_i,
@@ -75,19 +66,31 @@ module rds_qmgr (
     input  wire [                       `RDS_IDX_W-1:0] done_seq_i,
     input  wire                                         done_err_i,
     input  wire                                         done_trap_i,
-    input  wire [                     `RDS_CAUSE_W-1:0] done_cause_i,
-    input  wire                                         done_last_ok_i,
-    input  wire [                      `RDS_DIAG_W-1:0] done_last_d_i,
-    input  wire [                     `RDS_SCORE_W-1:0] done_score_i,
-    input  wire [                       `RDS_IDX_W-1:0] done_index_i,
+    // Halts and trap registers from the trap unit
+    input  wire [                  `RDS_NUM_QUEUES-1:0] halt_i,
+    input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_index_i,
+    input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_i,
+    input  wire [                  `RDS_NUM_QUEUES-1:0] halting_i,
+    input  wire [                  `RDS_NUM_QUEUES-1:0] halted_i,
+    input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_squash_seq_i,
+    input  wire [                  `RDS_NUM_QUEUES-1:0] trap_irq_i,
+    input  wire [ `RDS_NUM_QUEUES*`RDS_AXIL_DATA_W-1:0] trap_info_i,
+    input  wire [ `RDS_NUM_QUEUES*`RDS_AXIL_DATA_W-1:0] trap_pos_i,
+    input  wire [ `RDS_NUM_QUEUES*`RDS_AXIL_DATA_W-1:0] trap_score_i,
+    input  wire [                 `RDS_AXIL_DATA_W-1:0] stat_traps_i,
+    output wire [                  `RDS_NUM_QUEUES-1:0] queue_busy_o,
+    output wire [                  `RDS_NUM_QUEUES-1:0] record_wait_o,
+    output wire [                  `RDS_NUM_QUEUES-1:0] release_o,
+    output wire [                  `RDS_NUM_QUEUES-1:0] clear_o,
     output wire [     `RDS_NUM_QUEUES*`RDS_QBASE_W-1:0] cpl_base_o,
     output wire [`RDS_NUM_QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size_o,
     output wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] cpl_prod_o,
     output wire [                  `RDS_NUM_QUEUES-1:0] squash_o,
     output wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_o,
     // Partition and statistics
-    output wire [                      `RDS_PART_W-1:0] part_o,
+    output wire [                      `RDS_PART_W-1:0] part_next_o,
     output wire [                      `RDS_PART_W-1:0] part_pick_o,
+    output wire [      `RDS_NUM_ARRAYS*`RDS_PART_W-1:0] part_feed_o,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] array_idle_i,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] busy_cycle_i,
     input  wire [                  `RDS_NUM_ARRAYS-1:0] cells_valid_i,
@@ -96,7 +99,6 @@ module rds_qmgr (
 
   localparam integer QUEUES = `RDS_NUM_QUEUES;
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
-  localparam integer COMMITS = 2 * `RDS_NUM_ARRAYS;
   localparam integer IDX_W = `RDS_IDX_W;
   localparam integer BASE_W = `RDS_QBASE_W;
   localparam integer LOG2_W = `RDS_QRING_LOG2_W;
@@ -112,8 +114,19 @@ module rds_qmgr (
   wire block_enable;
   wire [`RDS_PART_W-1:0] part_current;
   wire [`RDS_PART_W-1:0] part_effective;
-  wire part_accept;
-  reg part_accept_reg;
+  wire [`RDS_PART_W-1:0] part_requested;
+  wire part_write;
+  wire [`RDS_PART_W-1:0] part_code;
+  wire part_rejected_clear;
+  wire part_pending;
+  wire part_rejected;
+  wire part_switch;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ARRAYS-1:0] affected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ARRAYS-1:0] back;
+  wire [ARRAYS-1:0] pick_enable;
 
   wire [QUEUES-1:0] eligible;
   wire [QUEUES*2-1:0] queue_leader;
@@ -148,44 +161,32 @@ module rds_qmgr (
     end
   endfunction
 
-  // Leader and band width of the group of each array
-  function [4*ARRAYS-1:0] groups;
-    input [`RDS_PART_W-1:0] part;
-    begin
-      groups = {2'd3, `RDS_BAND_64, 2'd2, `RDS_BAND_64, 2'd1, `RDS_BAND_64, 2'd0, `RDS_BAND_64};
-      if (part[`RDS_PART_JOINALL]) begin
-        groups = {4{2'd0, `RDS_BAND_256}};
-      end else begin
-        if (part[`RDS_PART_JOIN01]) groups[7:0] = {2{2'd0, `RDS_BAND_128}};
-        if (part[`RDS_PART_JOIN23]) groups[15:8] = {2{2'd2, `RDS_BAND_128}};
-      end
-    end
-  endfunction
-
   // Groups pick for the partition that will hold
   wire [ARRAYS-1:0] leader_mask = leaders(part_effective);
 
-  // Arrays whose group a pending change alters
-  wire [4*ARRAYS-1:0] groups_now = groups(part_current);
-  wire [4*ARRAYS-1:0] groups_next = groups(part_effective);
-  reg [ARRAYS-1:0] affected;
-  integer a;
-  always @* begin
-    for (a = 0; a < ARRAYS; a = a + 1) begin
-      affected[a] = groups_now[4*a+:4] != groups_next[4*a+:4];
-    end
-  end
-
-  // The partition may switch once the affected arrays are idle and no job
-  // validated for the old partition still waits to start on them
-  wire drain_done = ((~array_idle_i | waiting_i) & affected) == {ARRAYS{1'b0}};
-
-  // Picks pause for the cycle after an accepted change, while the leader of
-  // each queue still follows the old partition
-  always @(posedge clk) begin
-    if (!rst_n) part_accept_reg <= 1'b0;
-    else part_accept_reg <= part_accept;
-  end
+  // Partition changes
+  // Only the leaders of affected arrays pause, for the cycle after a change is
+  // accepted, while the leader of each queue still follows the old partition.
+  rds_reconf u_reconf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .part_write_i    (part_write),
+      .part_code_i     (part_code),
+      .rejected_clear_i(part_rejected_clear),
+      .array_idle_i    (array_idle_i),
+      .waiting_i       (waiting_i),
+      .part_o          (part_current),
+      .part_next_o     (part_next_o),
+      .part_pick_o     (part_effective),
+      .part_feed_o     (part_feed_o),
+      .requested_o     (part_requested),
+      .pending_o       (part_pending),
+      .rejected_o      (part_rejected),
+      .switch_o        (part_switch),
+      .affected_o      (affected),
+      .back_o          (back),
+      .pick_enable_o   (pick_enable)
+  );
 
   // Route the starts of the leaders to their queues
   // A queue runs on one group, so at most one leader starts a job of it in a
@@ -202,61 +203,6 @@ module rds_qmgr (
       if (start_valid_i[k]) begin
         start_valid[r] = 1'b1;
         start_seq[r*IDX_W+:IDX_W] = start_seq_i[k*IDX_W+:IDX_W];
-      end
-    end
-  end
-
-  // Keep the oldest of the trap commits made for one queue in one cycle
-  // A feeder and an engine can both commit for one queue, the engine for the
-  // older job still walking. Equal sequence numbers go to the lower source.
-  reg [COMMITS-1:0] commit_wins;
-  reg [IDX_W-1:0] seq_gap;
-  integer i;
-  integer j;
-  always @* begin
-    seq_gap = {IDX_W{1'b0}};
-    for (i = 0; i < COMMITS; i = i + 1) begin
-      commit_wins[i] = commit_valid_i[i];
-      for (j = 0; j < COMMITS; j = j + 1) begin
-        seq_gap = commit_seq_i[j*IDX_W+:IDX_W] - commit_seq_i[i*IDX_W+:IDX_W];
-        if ((j != i) && commit_valid_i[j] &&
-            (commit_queue_i[j*`RDS_QUEUE_W+:`RDS_QUEUE_W] ==
-             commit_queue_i[i*`RDS_QUEUE_W+:`RDS_QUEUE_W]) &&
-            (seq_gap[IDX_W-1] || ((seq_gap == {IDX_W{1'b0}}) && (j < i)))) begin
-          commit_wins[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Route the winning commits to their queues
-  reg [QUEUES-1:0] commit_valid;
-  reg [QUEUES*IDX_W-1:0] commit_seq;
-  reg [QUEUES*IDX_W-1:0] commit_index;
-  reg [QUEUES*`RDS_CAUSE_W-1:0] commit_cause;
-  reg [QUEUES-1:0] commit_last_ok;
-  reg [QUEUES*`RDS_DIAG_W-1:0] commit_last_d;
-  reg [QUEUES*`RDS_SCORE_W-1:0] commit_score;
-  integer c;
-  integer t;
-  always @* begin
-    commit_valid   = {QUEUES{1'b0}};
-    commit_seq     = {(QUEUES * IDX_W) {1'b0}};
-    commit_index   = {(QUEUES * IDX_W) {1'b0}};
-    commit_cause   = {(QUEUES * `RDS_CAUSE_W) {1'b0}};
-    commit_last_ok = {QUEUES{1'b0}};
-    commit_last_d  = {(QUEUES * `RDS_DIAG_W) {1'b0}};
-    commit_score   = {(QUEUES * `RDS_SCORE_W) {1'b0}};
-    for (c = 0; c < COMMITS; c = c + 1) begin
-      t = {28'd0, commit_queue_i[c*`RDS_QUEUE_W+:`RDS_QUEUE_W]};
-      if (commit_wins[c]) begin
-        commit_valid[t] = 1'b1;
-        commit_seq[t*IDX_W+:IDX_W] = commit_seq_i[c*IDX_W+:IDX_W];
-        commit_index[t*IDX_W+:IDX_W] = commit_index_i[c*IDX_W+:IDX_W];
-        commit_cause[t*`RDS_CAUSE_W+:`RDS_CAUSE_W] = commit_cause_i[c*`RDS_CAUSE_W+:`RDS_CAUSE_W];
-        commit_last_ok[t] = commit_last_ok_i[c];
-        commit_last_d[t*`RDS_DIAG_W+:`RDS_DIAG_W] = commit_last_d_i[c*`RDS_DIAG_W+:`RDS_DIAG_W];
-        commit_score[t*`RDS_SCORE_W+:`RDS_SCORE_W] = commit_score_i[c*`RDS_SCORE_W+:`RDS_SCORE_W];
       end
     end
   end
@@ -298,7 +244,7 @@ module rds_qmgr (
       .cfg_rd_addr_o    (cfg_rd_addr_o),
       .cfg_rd_ready_i   (cfg_rd_ready_i),
       .cfg_rdata_i      (cfg_rdata_i),
-      .irq_set_i        (irq_set),
+      .irq_set_i        (irq_set | trap_irq_i),
       .irq_clear_i      (irq_clear),
       .visible_i        (visible),
       .ignored_i        (|ignored),
@@ -308,11 +254,16 @@ module rds_qmgr (
       .publish_reject_i (publish_reject_i),
       .array_idle_i     (array_idle_i),
       .flight_idle_i    (!(|queue_busy)),
-      .drain_done_i     (drain_done),
+      .stat_traps_i     (stat_traps_i),
+      .part_write_o     (part_write),
+      .part_code_o      (part_code),
+      .rejected_clear_o (part_rejected_clear),
+      .part_current_i   (part_current),
+      .part_requested_i (part_requested),
+      .part_pending_i   (part_pending),
+      .part_rejected_i  (part_rejected),
+      .part_switch_i    (part_switch),
       .enable_o         (block_enable),
-      .part_o           (part_current),
-      .part_effective_o (part_effective),
-      .part_accept_o    (part_accept),
       .irq_o            (irq_o)
   );
 
@@ -334,30 +285,26 @@ module rds_qmgr (
           .pick_i          (pick[q]),
           .disp_valid_i    (disp_valid[q]),
           .disp_status_i   (disp_status[q*`RDS_DISP_W+:`RDS_DISP_W]),
-          .disp_cause_i    (disp_cause[q*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
           .disp_index_i    (disp_index[q*IDX_W+:IDX_W]),
           .disp_seq_i      (disp_seq[q*IDX_W+:IDX_W]),
           .disp_band_i     (disp_band[q*2+:2]),
           .desc_drop_i     (desc_drop[q]),
           .start_valid_i   (start_valid[q]),
           .start_seq_i     (start_seq[q*IDX_W+:IDX_W]),
-          .back_i          (part_accept_reg && affected[queue_leader[q*2+:2]]),
-          .commit_valid_i  (commit_valid[q]),
-          .commit_seq_i    (commit_seq[q*IDX_W+:IDX_W]),
-          .commit_index_i  (commit_index[q*IDX_W+:IDX_W]),
-          .commit_cause_i  (commit_cause[q*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
-          .commit_last_ok_i(commit_last_ok[q]),
-          .commit_last_d_i (commit_last_d[q*`RDS_DIAG_W+:`RDS_DIAG_W]),
-          .commit_score_i  (commit_score[q*`RDS_SCORE_W+:`RDS_SCORE_W]),
+          .back_i          (back[queue_leader[q*2+:2]]),
           .done_valid_i    (done_valid_i && (done_queue_i == q)),
           .done_seq_i      (done_seq_i),
           .done_err_i      (done_err_i),
           .done_trap_i     (done_trap_i),
-          .done_cause_i    (done_cause_i),
-          .done_last_ok_i  (done_last_ok_i),
-          .done_last_d_i   (done_last_d_i),
-          .done_score_i    (done_score_i),
-          .done_index_i    (done_index_i),
+          .halt_i          (halt_i[q]),
+          .halt_index_i    (halt_index_i[q*IDX_W+:IDX_W]),
+          .halt_seq_i      (halt_seq_i[q*IDX_W+:IDX_W]),
+          .halting_i       (halting_i[q]),
+          .halted_i        (halted_i[q]),
+          .halt_squash_seq_i(halt_squash_seq_i[q*IDX_W+:IDX_W]),
+          .trap_info_i     (trap_info_i[q*DATA_W+:DATA_W]),
+          .trap_pos_i      (trap_pos_i[q*DATA_W+:DATA_W]),
+          .trap_score_i    (trap_score_i[q*DATA_W+:DATA_W]),
           .eligible_o      (eligible[q]),
           .leader_o        (queue_leader[q*2+:2]),
           .fetch_index_o   (fetch_index[q*IDX_W+:IDX_W]),
@@ -370,6 +317,8 @@ module rds_qmgr (
           .squash_o        (squash_o[q]),
           .squash_seq_o    (squash_seq_o[q*IDX_W+:IDX_W]),
           .busy_o          (queue_busy[q]),
+          .record_wait_o   (record_wait_o[q]),
+          .release_o       (release_o[q]),
           .visible_o       (visible[q]),
           .irq_set_o       (irq_set[q]),
           .irq_clear_o     (irq_clear[q]),
@@ -381,7 +330,7 @@ module rds_qmgr (
   rds_qmgr_pick u_pick (
       .clk           (clk),
       .rst_n         (rst_n),
-      .pick_enable_i (!part_accept_reg),
+      .pick_enable_i (pick_enable),
       .leader_mask_i (leader_mask),
       .eligible_i    (eligible),
       .queue_leader_i(queue_leader),
@@ -418,7 +367,11 @@ module rds_qmgr (
       .desc_drop_o   (desc_drop)
   );
 
-  assign part_o = part_current;
   assign part_pick_o = part_effective;
+  assign queue_busy_o = queue_busy;
+  assign clear_o = irq_clear;
+
+  // The trap unit takes dispatch traps from the feeders themselves
+  wire unused_disp_cause = ^disp_cause;
 
 endmodule

@@ -5,7 +5,7 @@
 module rds_qmgr_pick (
     input  wire                                    clk,
     input  wire                                    rst_n,
-    input  wire                                    pick_enable_i,
+    input  wire [             `RDS_NUM_ARRAYS-1:0] pick_enable_i,
     input  wire [             `RDS_NUM_ARRAYS-1:0] leader_mask_i,
     input  wire [             `RDS_NUM_QUEUES-1:0] eligible_i,
     input  wire [           `RDS_NUM_QUEUES*2-1:0] queue_leader_i,
@@ -185,7 +185,7 @@ module rds_qmgr_pick (
           choice = candidate;
         end
       end
-      if (found && pick_enable_i && leader_mask_i[a] && pick_ready_i[a] &&
+      if (found && pick_enable_i[a] && leader_mask_i[a] && pick_ready_i[a] &&
           (state_reg[a] == LEADER_IDLE)) begin
         pick_o[choice] = 1'b1;
         state_next[a]  = LEADER_LOAD;

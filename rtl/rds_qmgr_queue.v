@@ -17,7 +17,6 @@ module rds_qmgr_queue #(
     input  wire                         pick_i,
     input  wire                         disp_valid_i,
     input  wire [      `RDS_DISP_W-1:0] disp_status_i,
-    input  wire [     `RDS_CAUSE_W-1:0] disp_cause_i,
     input  wire [       `RDS_IDX_W-1:0] disp_index_i,
     input  wire [       `RDS_IDX_W-1:0] disp_seq_i,
     input  wire [                  1:0] disp_band_i,
@@ -25,22 +24,19 @@ module rds_qmgr_queue #(
     input  wire                         start_valid_i,
     input  wire [       `RDS_IDX_W-1:0] start_seq_i,
     input  wire                         back_i,
-    input  wire                         commit_valid_i,
-    input  wire [       `RDS_IDX_W-1:0] commit_seq_i,
-    input  wire [       `RDS_IDX_W-1:0] commit_index_i,
-    input  wire [     `RDS_CAUSE_W-1:0] commit_cause_i,
-    input  wire                         commit_last_ok_i,
-    input  wire [      `RDS_DIAG_W-1:0] commit_last_d_i,
-    input  wire [     `RDS_SCORE_W-1:0] commit_score_i,
     input  wire                         done_valid_i,
     input  wire [       `RDS_IDX_W-1:0] done_seq_i,
     input  wire                         done_err_i,
     input  wire                         done_trap_i,
-    input  wire [     `RDS_CAUSE_W-1:0] done_cause_i,
-    input  wire                         done_last_ok_i,
-    input  wire [      `RDS_DIAG_W-1:0] done_last_d_i,
-    input  wire [     `RDS_SCORE_W-1:0] done_score_i,
-    input  wire [       `RDS_IDX_W-1:0] done_index_i,
+    input  wire                         halt_i,
+    input  wire [       `RDS_IDX_W-1:0] halt_index_i,
+    input  wire [       `RDS_IDX_W-1:0] halt_seq_i,
+    input  wire                         halting_i,
+    input  wire                         halted_i,
+    input  wire [       `RDS_IDX_W-1:0] halt_squash_seq_i,
+    input  wire [ `RDS_AXIL_DATA_W-1:0] trap_info_i,
+    input  wire [ `RDS_AXIL_DATA_W-1:0] trap_pos_i,
+    input  wire [ `RDS_AXIL_DATA_W-1:0] trap_score_i,
     output wire                         eligible_o,
     output wire [                  1:0] leader_o,
     output wire [       `RDS_IDX_W-1:0] fetch_index_o,
@@ -53,6 +49,8 @@ module rds_qmgr_queue #(
     output wire                         squash_o,
     output wire [       `RDS_IDX_W-1:0] squash_seq_o,
     output wire                         busy_o,
+    output wire                         record_wait_o,
+    output wire                         release_o,
     output wire                         visible_o,
     output wire                         irq_set_o,
     output wire                         irq_clear_o,
@@ -110,22 +108,8 @@ module rds_qmgr_queue #(
   reg [COUNT_W-1:0] visible_count_next;
   reg [TIMER_W-1:0] wait_cycles_reg;
   reg [TIMER_W-1:0] wait_cycles_next;
-  reg [`RDS_CAUSE_W-1:0] trap_cause_reg;
-  reg [`RDS_CAUSE_W-1:0] trap_cause_next;
-  reg trap_last_ok_reg;
-  reg trap_last_ok_next;
-  reg trap_failed_reg;
-  reg trap_failed_next;
-  reg [IDX_W-1:0] trap_index_reg;
-  reg [IDX_W-1:0] trap_index_next;
-  reg [`RDS_DIAG_W-1:0] trap_last_d_reg;
-  reg [`RDS_DIAG_W-1:0] trap_last_d_next;
-  reg [IDX_W-1:0] trap_seq_reg;
-  reg [IDX_W-1:0] trap_seq_next;
-  reg [`RDS_SCORE_W-1:0] trap_score_reg;
-  reg [`RDS_SCORE_W-1:0] trap_score_next;
-  reg [IDX_W-1:0] squash_seq_reg;
-  reg [IDX_W-1:0] squash_seq_next;
+  reg [IDX_W-1:0] back_seq_reg;
+  reg [IDX_W-1:0] back_seq_next;
   reg early_valid_reg;
   reg early_valid_next;
   reg [IDX_W-1:0] early_seq_reg;
@@ -142,24 +126,24 @@ module rds_qmgr_queue #(
   reg [FLIGHT_W-1:0] back_count_next;
 
   reg advance;
-  reg enter_halted;
   reg ignored_pulse;
   reg reset_cmd;
+  reg release_cmd;
   reg coalesce_fire;
   reg [IDX_W-1:0] back_size;
 
-  // Squash range covers every sequence number from squash_seq_reg onward
+  // Squash range covers every sequence number from squash_seq onward
   // A halt squashes until the queue is empty, a squash-back until its own
   // jobs have left.
-  wire squashing = (state_reg == `RDS_QSTATE_HALTING) || back_reg;
-  wire [IDX_W-1:0] done_from_squash = done_seq_i - squash_seq_reg;
-  wire [IDX_W-1:0] disp_from_squash = disp_seq_i - squash_seq_reg;
-  wire [IDX_W-1:0] commit_from_squash = commit_seq_i - squash_seq_reg;
-  wire [IDX_W-1:0] early_from_squash = early_seq_reg - squash_seq_reg;
+  wire held = halting_i || halted_i;
+  wire squashing = halting_i || back_reg;
+  wire [IDX_W-1:0] squash_seq = halting_i ? halt_squash_seq_i : back_seq_reg;
+  wire [IDX_W-1:0] done_from_squash = done_seq_i - squash_seq;
+  wire [IDX_W-1:0] disp_from_squash = disp_seq_i - squash_seq;
+  wire [IDX_W-1:0] early_from_squash = early_seq_reg - squash_seq;
   wire done_squashed = squashing && !done_from_squash[IDX_W-1];
   wire disp_squashed = squashing && !disp_from_squash[IDX_W-1];
-  wire [IDX_W-1:0] start_from_squash = start_seq_i - squash_seq_reg;
-  wire commit_squashed = squashing && !commit_from_squash[IDX_W-1];
+  wire [IDX_W-1:0] start_from_squash = start_seq_i - squash_seq;
   wire start_squashed = squashing && !start_from_squash[IDX_W-1];
   wire disp_parked = disp_valid_i && (disp_status_i == `RDS_DISP_PARKED);
 
@@ -211,8 +195,8 @@ module rds_qmgr_queue #(
   wire cpl_free = ((cpl_used & cpl_room_mask) == {IDX_W{1'b0}});
   reg cpl_free_reg;
 
-  wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !parked_reg && !steer_pending_reg &&
-      !back_reg && (leader_home_reg == home_reg) && !pick_reg;
+  wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !held && !parked_reg &&
+      !steer_pending_reg && !back_reg && (leader_home_reg == home_reg) && !pick_reg;
   assign eligible_o = block_enable_i && queue_ready && (desc_prod_reg != fetch_index_reg) &&
       cpl_free_reg;
 
@@ -227,7 +211,11 @@ module rds_qmgr_queue #(
   wire ring_write = wr_en_i && ((wr_offset_i == `RDS_QREG_DESC_BASE_LO) ||
       (wr_offset_i == `RDS_QREG_DESC_BASE_HI) || (wr_offset_i == `RDS_QREG_CPL_BASE_LO) ||
       (wr_offset_i == `RDS_QREG_CPL_BASE_HI) || (wr_offset_i == `RDS_QREG_RING_SIZE));
-  wire queue_idle = (state_reg == `RDS_QSTATE_IDLE);
+  wire queue_idle = (state_reg == `RDS_QSTATE_IDLE) && !held;
+
+  // Queue state as software reads it
+  wire [`RDS_QSTATE_W-1:0] state_shown = halted_i ? `RDS_QSTATE_HALTED :
+      halting_i ? `RDS_QSTATE_HALTING : state_reg;
 
   always @* begin
     desc_base_next      = desc_base_reg;
@@ -251,14 +239,7 @@ module rds_qmgr_queue #(
     coalesce_timer_next = coalesce_timer_reg;
     visible_count_next  = visible_count_reg;
     wait_cycles_next    = wait_cycles_reg;
-    trap_cause_next     = trap_cause_reg;
-    trap_last_ok_next   = trap_last_ok_reg;
-    trap_failed_next    = trap_failed_reg;
-    trap_index_next     = trap_index_reg;
-    trap_last_d_next    = trap_last_d_reg;
-    trap_seq_next       = trap_seq_reg;
-    trap_score_next     = trap_score_reg;
-    squash_seq_next     = squash_seq_reg;
+    back_seq_next       = back_seq_reg;
     early_valid_next    = early_valid_reg;
     early_seq_next      = early_seq_reg;
     flight_next         = flight_reg;
@@ -267,9 +248,9 @@ module rds_qmgr_queue #(
     back_count_next     = back_count_reg;
     back_size           = {IDX_W{1'b0}};
     advance             = 1'b0;
-    enter_halted        = 1'b0;
     ignored_pulse       = 1'b0;
     reset_cmd           = 1'b0;
+    release_cmd         = 1'b0;
     coalesce_fire       = 1'b0;
 
     // Take the pick a cycle late, off the pick path
@@ -300,9 +281,9 @@ module rds_qmgr_queue #(
           {{(FLIGHT_W - 1) {1'b0}}, disp_parked && disp_squashed};
       if (back_count_next == {FLIGHT_W{1'b0}}) begin
         back_next        = 1'b0;
-        fetch_index_next = fetch_index_reg - (fetch_seq_reg - squash_seq_reg);
-        fetch_seq_next   = squash_seq_reg;
-        start_seq_next   = squash_seq_reg;
+        fetch_index_next = fetch_index_reg - (fetch_seq_reg - back_seq_reg);
+        fetch_seq_next   = back_seq_reg;
+        start_seq_next   = back_seq_reg;
       end
     end
 
@@ -312,62 +293,27 @@ module rds_qmgr_queue #(
       early_valid_next = 1'b0;
     end
 
-    // Apply the dispatch answer
-    if (disp_valid_i && !disp_squashed) begin
-      if (disp_status_i == `RDS_DISP_PARKED) begin
-        fetch_index_next = disp_index_i;
-        fetch_seq_next   = disp_seq_i;
-        parked_next      = 1'b1;
-        parked_band_next = disp_band_i;
-      end else if (disp_status_i == `RDS_DISP_TRAP) begin
-        fetch_index_next  = disp_index_i;
-        fetch_seq_next    = disp_seq_i + 1'b1;
-        squash_seq_next   = disp_seq_i + 1'b1;
-        state_next        = `RDS_QSTATE_HALTING;
-        trap_cause_next   = disp_cause_i;
-        trap_last_ok_next = 1'b0;
-        trap_failed_next  = 1'b0;
-        trap_index_next   = disp_index_i;
-        trap_last_d_next  = {`RDS_DIAG_W{1'b0}};
-        trap_seq_next     = disp_seq_i;
-        trap_score_next   = {`RDS_SCORE_W{1'b0}};
-      end
+    // Park a job whose band width differs from its group
+    if (disp_valid_i && !disp_squashed && (disp_status_i == `RDS_DISP_PARKED)) begin
+      fetch_index_next = disp_index_i;
+      fetch_seq_next   = disp_seq_i;
+      parked_next      = 1'b1;
+      parked_band_next = disp_band_i;
     end
 
-    // Apply a trap that a feeder or an engine committed
-    // It wins over a dispatch trap in the same cycle, because a started job is
-    // older than one in dispatch.
-    if (commit_valid_i && !commit_squashed) begin
-      fetch_index_next  = commit_index_i;
-      fetch_seq_next    = commit_seq_i + 1'b1;
-      squash_seq_next   = commit_seq_i + 1'b1;
-      state_next        = `RDS_QSTATE_HALTING;
-      trap_cause_next   = commit_cause_i;
-      trap_last_ok_next = commit_last_ok_i;
-      trap_failed_next  = 1'b0;
-      trap_index_next   = commit_index_i;
-      trap_last_d_next  = commit_last_d_i;
-      trap_seq_next     = commit_seq_i;
-      trap_score_next   = commit_score_i;
+    // Roll back to the job that the trap unit halts on
+    // The run state waits in idle until a resume or skip sets it again.
+    if (halt_i) begin
+      fetch_index_next = halt_index_i;
+      fetch_seq_next   = halt_seq_i;
+      state_next       = `RDS_QSTATE_IDLE;
     end
 
     // Apply the completion
-    // A failed record wins over a trap in the same cycle, because the failed
-    // job is always the older one.
+    // A failed record drops an early trap record, which is younger.
     if (done_valid_i && !done_squashed) begin
       if (done_err_i) begin
-        fetch_index_next  = done_index_i;
-        fetch_seq_next    = done_seq_i;
-        squash_seq_next   = done_seq_i;
-        state_next        = `RDS_QSTATE_HALTING;
-        early_valid_next  = 1'b0;
-        trap_cause_next   = (done_cause_i == `RDS_CAUSE_NONE) ? `RDS_CAUSE_AXI_WRITE : done_cause_i;
-        trap_last_ok_next = done_last_ok_i;
-        trap_failed_next  = 1'b1;
-        trap_index_next   = done_index_i;
-        trap_last_d_next  = done_last_d_i;
-        trap_seq_next     = done_seq_i;
-        trap_score_next   = done_score_i;
+        early_valid_next = 1'b0;
       end else if (done_seq_i == cpl_prod_reg) begin
         advance = 1'b1;
       end else if (done_trap_i) begin
@@ -382,19 +328,19 @@ module rds_qmgr_queue #(
     end
 
     // A halt takes over a squash-back, because it squashes at least as much
-    if (state_next == `RDS_QSTATE_HALTING) begin
+    if (halt_i || halting_i) begin
       back_next = 1'b0;
     end
 
     // Squash back the jobs that have not started, for a partition change
     // The picks of this cycle and the last are counted, as the first reaches
     // the indices only at the end of this cycle.
-    if (back_i && !back_reg && (state_next != `RDS_QSTATE_HALTING)) begin
+    if (back_i && !back_reg && !halt_i && !halting_i) begin
       back_size = fetch_seq_next - start_seq_next + {{(IDX_W - 1) {1'b0}}, pick_i};
       if (back_size != {IDX_W{1'b0}}) begin
         back_next       = 1'b1;
         back_count_next = back_size[FLIGHT_W-1:0];
-        squash_seq_next = start_seq_next;
+        back_seq_next   = start_seq_next;
       end
     end
 
@@ -423,13 +369,6 @@ module rds_qmgr_queue #(
     if (coalesce_fire) begin
       visible_count_next = {COUNT_W{1'b0}};
       wait_cycles_next   = {TIMER_W{1'b0}};
-    end
-
-    // Leave halting once the trap record is visible and nothing is in flight
-    if ((state_reg == `RDS_QSTATE_HALTING) && (state_next == `RDS_QSTATE_HALTING) &&
-        empty && !early_valid_reg) begin
-      state_next   = `RDS_QSTATE_HALTED;
-      enter_halted = 1'b1;
     end
 
     // Nothing waits to start in an empty queue
@@ -500,8 +439,9 @@ module rds_qmgr_queue #(
       if (several_commands) begin
         ignored_pulse = 1'b1;
       end else if (commands[0] || commands[1]) begin
-        if (state_reg == `RDS_QSTATE_HALTED) begin
-          state_next = write_enable ? `RDS_QSTATE_RUNNING : `RDS_QSTATE_IDLE;
+        if (halted_i) begin
+          release_cmd = 1'b1;
+          state_next  = write_enable ? `RDS_QSTATE_RUNNING : `RDS_QSTATE_IDLE;
           if (commands[1]) begin
             fetch_index_next = fetch_index_reg + 1'b1;
           end
@@ -509,14 +449,13 @@ module rds_qmgr_queue #(
           ignored_pulse = 1'b1;
         end
       end else if (commands[2]) begin
-        if (queue_idle || (state_reg == `RDS_QSTATE_HALTED)) begin
+        if (queue_idle || halted_i) begin
           reset_cmd = 1'b1;
         end else begin
           ignored_pulse = 1'b1;
         end
       end
-      if (!reset_cmd && (state_next != `RDS_QSTATE_HALTING) &&
-          (state_next != `RDS_QSTATE_HALTED)) begin
+      if (!reset_cmd && !halt_i && !halting_i && (!halted_i || release_cmd)) begin
         if (write_enable && (state_next != `RDS_QSTATE_RUNNING)) begin
           state_next = `RDS_QSTATE_RUNNING;
         end else if (!write_enable && (state_next == `RDS_QSTATE_RUNNING)) begin
@@ -535,13 +474,6 @@ module rds_qmgr_queue #(
       fetch_seq_next     = {IDX_W{1'b0}};
       cpl_prod_next      = {IDX_W{1'b0}};
       cpl_cons_next      = {IDX_W{1'b0}};
-      trap_cause_next    = {`RDS_CAUSE_W{1'b0}};
-      trap_last_ok_next  = 1'b0;
-      trap_failed_next   = 1'b0;
-      trap_index_next    = {IDX_W{1'b0}};
-      trap_last_d_next   = {`RDS_DIAG_W{1'b0}};
-      trap_seq_next      = {IDX_W{1'b0}};
-      trap_score_next    = {`RDS_SCORE_W{1'b0}};
       parked_next        = 1'b0;
       parked_band_next   = 2'd0;
       ignored_next       = 1'b0;
@@ -584,14 +516,7 @@ module rds_qmgr_queue #(
       coalesce_timer_reg <= {TIMER_W{1'b0}};
       visible_count_reg  <= {COUNT_W{1'b0}};
       wait_cycles_reg    <= {TIMER_W{1'b0}};
-      trap_cause_reg     <= {`RDS_CAUSE_W{1'b0}};
-      trap_last_ok_reg   <= 1'b0;
-      trap_failed_reg    <= 1'b0;
-      trap_index_reg     <= {IDX_W{1'b0}};
-      trap_last_d_reg    <= {`RDS_DIAG_W{1'b0}};
-      trap_seq_reg       <= {IDX_W{1'b0}};
-      trap_score_reg     <= {`RDS_SCORE_W{1'b0}};
-      squash_seq_reg     <= {IDX_W{1'b0}};
+      back_seq_reg       <= {IDX_W{1'b0}};
       early_valid_reg    <= 1'b0;
       early_seq_reg      <= {IDX_W{1'b0}};
       flight_reg         <= {FLIGHT_W{1'b0}};
@@ -624,14 +549,7 @@ module rds_qmgr_queue #(
       coalesce_timer_reg <= coalesce_timer_next;
       visible_count_reg  <= visible_count_next;
       wait_cycles_reg    <= wait_cycles_next;
-      trap_cause_reg     <= trap_cause_next;
-      trap_last_ok_reg   <= trap_last_ok_next;
-      trap_failed_reg    <= trap_failed_next;
-      trap_index_reg     <= trap_index_next;
-      trap_last_d_reg    <= trap_last_d_next;
-      trap_seq_reg       <= trap_seq_next;
-      trap_score_reg     <= trap_score_next;
-      squash_seq_reg     <= squash_seq_next;
+      back_seq_reg       <= back_seq_next;
       early_valid_reg    <= early_valid_next;
       early_seq_reg      <= early_seq_next;
       flight_reg         <= flight_next;
@@ -663,7 +581,7 @@ module rds_qmgr_queue #(
       `RDS_QREG_CPL_CONS:     rd_data_o[IDX_W-1:0] = cpl_cons_reg;
       `RDS_QREG_CTRL:         rd_data_o[`RDS_QCTRL_ENABLE] = enable_reg;
       `RDS_QREG_STATUS: begin
-        rd_data_o[`RDS_QSTATUS_STATE]         = state_reg;
+        rd_data_o[`RDS_QSTATUS_STATE]         = state_shown;
         rd_data_o[`RDS_QSTATUS_PARKED]        = parked_reg;
         rd_data_o[`RDS_QSTATUS_PARKED_BAND]   = parked_band_reg;
         rd_data_o[`RDS_QSTATUS_STEER_PENDING] = steer_pending_reg;
@@ -671,14 +589,9 @@ module rds_qmgr_queue #(
       end
       `RDS_QREG_STEER:        rd_data_o[`RDS_STEER_HOME] = steer_reg;
       `RDS_QREG_COALESCE:     rd_data_o = {coalesce_timer_reg, coalesce_count_reg};
-      `RDS_QREG_TRAP_INFO: begin
-        rd_data_o[`RDS_TRAP_INFO_CAUSE]         = trap_cause_reg;
-        rd_data_o[`RDS_TRAP_INFO_LAST_OK]       = trap_last_ok_reg;
-        rd_data_o[`RDS_TRAP_INFO_RECORD_FAILED] = trap_failed_reg;
-        rd_data_o[`RDS_TRAP_INFO_INDEX]         = trap_index_reg;
-      end
-      `RDS_QREG_TRAP_POS:     rd_data_o = {trap_seq_reg, trap_last_d_reg};
-      `RDS_QREG_TRAP_SCORE:   rd_data_o = trap_score_reg;
+      `RDS_QREG_TRAP_INFO:    rd_data_o = trap_info_i;
+      `RDS_QREG_TRAP_POS:     rd_data_o = trap_pos_i;
+      `RDS_QREG_TRAP_SCORE:   rd_data_o = trap_score_i;
       default:                ;
     endcase
   end
@@ -693,10 +606,12 @@ module rds_qmgr_queue #(
   assign cpl_size_o    = cpl_size_reg;
   assign cpl_prod_o    = cpl_prod_reg;
   assign squash_o      = squashing;
-  assign squash_seq_o  = squash_seq_reg;
+  assign squash_seq_o  = squash_seq;
   assign busy_o        = !empty;
+  assign record_wait_o = early_valid_reg;
+  assign release_o     = release_cmd;
   assign visible_o     = advance;
-  assign irq_set_o     = coalesce_fire || enter_halted || (done_valid_i && done_err_i);
+  assign irq_set_o     = coalesce_fire;
   assign irq_clear_o   = reset_cmd;
   assign ignored_o     = ignored_pulse;
 

@@ -53,12 +53,18 @@ module rds_qmgr_regs (
     input  wire                                    publish_reject_i,
     input  wire [             `RDS_NUM_ARRAYS-1:0] array_idle_i,
     input  wire                                    flight_idle_i,
-    input  wire                                    drain_done_i,
+    input  wire [            `RDS_AXIL_DATA_W-1:0] stat_traps_i,
+    // Partition registers, held by the reconfiguration controller
+    output wire                                    part_write_o,
+    output wire [                 `RDS_PART_W-1:0] part_code_o,
+    output wire                                    rejected_clear_o,
+    input  wire [                 `RDS_PART_W-1:0] part_current_i,
+    input  wire [                 `RDS_PART_W-1:0] part_requested_i,
+    input  wire                                    part_pending_i,
+    input  wire                                    part_rejected_i,
+    input  wire                                    part_switch_i,
     // Global state
     output wire                                    enable_o,
-    output wire [                 `RDS_PART_W-1:0] part_o,
-    output wire [                 `RDS_PART_W-1:0] part_effective_o,
-    output wire                                    part_accept_o,
     output wire                                    irq_o
 );
 
@@ -78,11 +84,6 @@ module rds_qmgr_regs (
 
   // Global registers
   reg enable_reg;
-  reg [`RDS_PART_W-1:0] part_current_reg;
-  reg [`RDS_PART_W-1:0] part_requested_reg;
-  reg part_pending_reg;
-  reg part_rejected_reg;
-  reg part_quiet_reg;
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
@@ -139,18 +140,9 @@ module rds_qmgr_regs (
   wire write_irq_status = global_write && (write_addr == `RDS_REG_IRQ_STATUS);
   wire write_irq_enable = global_write && (write_addr == `RDS_REG_IRQ_ENABLE);
 
-  // Partition change
-  wire [`RDS_PART_W-1:0] part_code = wdata[`RDS_PARTITION_CODE];
-  wire part_legal = (part_code == `RDS_PART_4X64) || (part_code == `RDS_PART_128_64_64) ||
-      (part_code == `RDS_PART_64_64_128) || (part_code == `RDS_PART_2X128) ||
-      (part_code == `RDS_PART_1X256);
-  wire part_accept = write_partition && part_legal && !part_pending_reg;
-  wire part_reject = write_partition && !part_accept;
-  wire part_switch = part_pending_reg && part_quiet_reg && drain_done_i;
-
   // Interrupt status
   wire [IRQ_W-1:0] irq_clear = write_irq_status ? wdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
-  wire [IRQ_W-1:0] irq_set = {part_switch, irq_set_i};
+  wire [IRQ_W-1:0] irq_set = {part_switch_i, irq_set_i};
   wire [IRQ_W-1:0] irq_status_next = (irq_status_reg & ~irq_clear & ~{1'b0, irq_clear_i}) | irq_set;
 
   // Count visible records
@@ -166,21 +158,16 @@ module rds_qmgr_regs (
   integer a;
   always @(posedge clk) begin
     if (!rst_n) begin
-      bvalid_reg         <= 1'b0;
-      rvalid_reg         <= 1'b0;
-      profile_read_reg   <= 1'b0;
-      enable_reg         <= 1'b0;
-      part_current_reg   <= `RDS_PART_4X64;
-      part_requested_reg <= `RDS_PART_4X64;
-      part_pending_reg   <= 1'b0;
-      part_rejected_reg  <= 1'b0;
-      part_quiet_reg     <= 1'b0;
-      irq_status_reg     <= {IRQ_W{1'b0}};
-      irq_enable_reg     <= {IRQ_W{1'b0}};
-      irq_reg            <= 1'b0;
-      stat_jobs_reg      <= {STAT_W{1'b0}};
-      stat_rejects_reg   <= {STAT_W{1'b0}};
-      stat_ignored_reg   <= {STAT_W{1'b0}};
+      bvalid_reg       <= 1'b0;
+      rvalid_reg       <= 1'b0;
+      profile_read_reg <= 1'b0;
+      enable_reg       <= 1'b0;
+      irq_status_reg   <= {IRQ_W{1'b0}};
+      irq_enable_reg   <= {IRQ_W{1'b0}};
+      irq_reg          <= 1'b0;
+      stat_jobs_reg    <= {STAT_W{1'b0}};
+      stat_rejects_reg <= {STAT_W{1'b0}};
+      stat_ignored_reg <= {STAT_W{1'b0}};
       for (a = 0; a < ARRAYS; a = a + 1) begin
         stat_busy_reg[a]  <= {STAT_W{1'b0}};
         stat_cells_reg[a] <= {STAT_W{1'b0}};
@@ -205,25 +192,6 @@ module rds_qmgr_regs (
       // Control
       if (write_ctrl) begin
         enable_reg <= wdata[`RDS_CTRL_ENABLE];
-      end
-
-      // Partition
-      if (part_accept) begin
-        part_requested_reg <= part_code;
-        if (part_code != part_current_reg) begin
-          part_pending_reg <= 1'b1;
-        end
-      end
-      if (part_reject) begin
-        part_rejected_reg <= 1'b1;
-      end else if (write_part_status && wdata[`RDS_PART_STATUS_REJECTED]) begin
-        part_rejected_reg <= 1'b0;
-      end
-      part_quiet_reg <= part_pending_reg && drain_done_i;
-      if (part_switch) begin
-        part_current_reg <= part_requested_reg;
-        part_pending_reg <= 1'b0;
-        part_quiet_reg   <= 1'b0;
       end
 
       // Interrupts
@@ -269,14 +237,14 @@ module rds_qmgr_regs (
         end
         `RDS_REG_CTRL: rdata_next[`RDS_CTRL_ENABLE] = enable_reg;
         `RDS_REG_STATUS: begin
-          rdata_next[`RDS_STATUS_IDLE]   = flight_idle_i && !part_pending_reg;
+          rdata_next[`RDS_STATUS_IDLE]   = flight_idle_i && !part_pending_i;
           rdata_next[`RDS_STATUS_ACTIVE] = ~array_idle_i;
         end
-        `RDS_REG_PARTITION: rdata_next[`RDS_PARTITION_CODE] = part_requested_reg;
+        `RDS_REG_PARTITION: rdata_next[`RDS_PARTITION_CODE] = part_requested_i;
         `RDS_REG_PART_STATUS: begin
-          rdata_next[`RDS_PART_STATUS_CURRENT]  = part_current_reg;
-          rdata_next[`RDS_PART_STATUS_PENDING]  = part_pending_reg;
-          rdata_next[`RDS_PART_STATUS_REJECTED] = part_rejected_reg;
+          rdata_next[`RDS_PART_STATUS_CURRENT]  = part_current_i;
+          rdata_next[`RDS_PART_STATUS_PENDING]  = part_pending_i;
+          rdata_next[`RDS_PART_STATUS_REJECTED] = part_rejected_i;
         end
         `RDS_REG_IRQ_STATUS: rdata_next[IRQ_W-1:0] = irq_status_reg;
         `RDS_REG_IRQ_ENABLE: rdata_next[IRQ_W-1:0] = irq_enable_reg;
@@ -291,6 +259,7 @@ module rds_qmgr_regs (
         `RDS_REG_STAT_JOBS: rdata_next = stat_jobs_reg;
         `RDS_REG_STAT_PUBLISH_REJECTS: rdata_next = stat_rejects_reg;
         `RDS_REG_STAT_IGNORED: rdata_next = stat_ignored_reg;
+        `RDS_REG_STAT_TRAPS: rdata_next = stat_traps_i;
         default: ;
       endcase
     end
@@ -313,9 +282,9 @@ module rds_qmgr_regs (
   };
 
   assign enable_o = enable_reg;
-  assign part_o = part_current_reg;
-  assign part_effective_o = part_pending_reg ? part_requested_reg : part_current_reg;
-  assign part_accept_o = part_accept && (part_code != part_current_reg);
+  assign part_write_o = write_partition;
+  assign part_code_o = wdata[`RDS_PARTITION_CODE];
+  assign rejected_clear_o = write_part_status && wdata[`RDS_PART_STATUS_REJECTED];
   assign irq_o = irq_reg && rst_n;
 
 endmodule

@@ -26,7 +26,9 @@ rtl/rds_tb.v
 rtl/rds_qmgr_regs.v
 rtl/rds_qmgr_queue.v
 rtl/rds_qmgr_pick.v
+rtl/rds_reconf.v
 rtl/rds_qmgr.v
+rtl/rds_trap.v
 rtl/rds_wrback_cpl.v
 rtl/rds_wrback.v
 rtl/rds_top.v

@@ -76,7 +76,7 @@ module rds_top (
   localparam integer SCORE_W = `RDS_SCORE_W;
   localparam integer GAPS_W = 4 * `RDS_GAP_W;
 
-  // Read requesters: 0 descriptors, 1 + 2a query and 2 + 2a target of array a
+  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a
   wire [REQUESTERS-1:0] req_valid;
   wire [REQUESTERS-1:0] req_ready;
   wire [REQUESTERS*ADDR_W-1:0] req_addr;
@@ -122,8 +122,9 @@ module rds_top (
   wire [`RDS_SET_W-1:0] rel_set;
 
   // Alignment core
-  wire [`RDS_PART_W-1:0] part;
+  wire [`RDS_PART_W-1:0] part_next;
   wire [`RDS_PART_W-1:0] part_pick;
+  wire [ARRAYS*`RDS_PART_W-1:0] part_feed;
   wire [ARRAYS-1:0] core_idle;
   wire [ARRAYS-1:0] array_idle;
   wire [ARRAYS-1:0] job_valid;
@@ -228,6 +229,28 @@ module rds_top (
   wire [COMMITS*SCORE_W-1:0] commit_score;
   wire [ARRAYS-1:0] waiting;
 
+  // Dispatch faults, halts and trap registers
+  wire [ARRAYS-1:0] fault_valid;
+  wire [ARRAYS*`RDS_QUEUE_W-1:0] fault_queue;
+  wire [ARRAYS*IDX_W-1:0] fault_seq;
+  wire [ARRAYS*IDX_W-1:0] fault_index;
+  wire [ARRAYS*`RDS_CAUSE_W-1:0] fault_cause;
+  wire [QUEUES-1:0] halt;
+  wire [QUEUES*IDX_W-1:0] halt_index;
+  wire [QUEUES*IDX_W-1:0] halt_seq;
+  wire [QUEUES-1:0] halting;
+  wire [QUEUES-1:0] halted;
+  wire [QUEUES*IDX_W-1:0] halt_squash_seq;
+  wire [QUEUES-1:0] trap_irq;
+  wire [QUEUES*`RDS_AXIL_DATA_W-1:0] trap_info;
+  wire [QUEUES*`RDS_AXIL_DATA_W-1:0] trap_pos;
+  wire [QUEUES*`RDS_AXIL_DATA_W-1:0] trap_score;
+  wire [`RDS_AXIL_DATA_W-1:0] stat_traps;
+  wire [QUEUES-1:0] queue_busy;
+  wire [QUEUES-1:0] record_wait;
+  wire [QUEUES-1:0] queue_release;
+  wire [QUEUES-1:0] queue_clear;
+
   genvar a;
 
   rds_qmgr u_qmgr (
@@ -284,34 +307,81 @@ module rds_top (
       .done_seq_i      (done_seq),
       .done_err_i      (done_err),
       .done_trap_i     (done_trap),
-      .done_cause_i    (done_cause),
-      .done_last_ok_i  (done_last_ok),
-      .done_last_d_i   (done_last_d),
-      .done_score_i    (done_score),
-      .done_index_i    (done_index),
+      .halt_i          (halt),
+      .halt_index_i    (halt_index),
+      .halt_seq_i      (halt_seq),
+      .halting_i       (halting),
+      .halted_i        (halted),
+      .halt_squash_seq_i(halt_squash_seq),
+      .trap_irq_i      (trap_irq),
+      .trap_info_i     (trap_info),
+      .trap_pos_i      (trap_pos),
+      .trap_score_i    (trap_score),
+      .stat_traps_i    (stat_traps),
+      .queue_busy_o    (queue_busy),
+      .record_wait_o   (record_wait),
+      .release_o       (queue_release),
+      .clear_o         (queue_clear),
       .start_valid_i   (start_valid),
       .start_queue_i   (start_queue),
       .start_seq_i     (start_seq),
-      .commit_valid_i  (commit_valid),
-      .commit_queue_i  (commit_queue),
-      .commit_seq_i    (commit_seq),
-      .commit_index_i  (commit_index),
-      .commit_cause_i  (commit_cause),
-      .commit_last_ok_i(commit_last_ok),
-      .commit_last_d_i (commit_last_d),
-      .commit_score_i  (commit_score),
       .waiting_i       (waiting),
       .cpl_base_o      (cpl_base),
       .cpl_size_o      (cpl_size),
       .cpl_prod_o      (cpl_prod),
       .squash_o        (squash),
       .squash_seq_o    (squash_seq),
-      .part_o          (part),
+      .part_next_o     (part_next),
       .part_pick_o     (part_pick),
+      .part_feed_o     (part_feed),
       .array_idle_i    (array_idle),
       .busy_cycle_i    (dir_valid),
       .cells_valid_i   (cells_valid),
       .cells_i         (cells)
+  );
+
+  rds_trap u_trap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disp_valid_i     (fault_valid),
+      .disp_queue_i     (fault_queue),
+      .disp_seq_i       (fault_seq),
+      .disp_index_i     (fault_index),
+      .disp_cause_i     (fault_cause),
+      .commit_valid_i   (commit_valid),
+      .commit_queue_i   (commit_queue),
+      .commit_seq_i     (commit_seq),
+      .commit_index_i   (commit_index),
+      .commit_cause_i   (commit_cause),
+      .commit_last_ok_i (commit_last_ok),
+      .commit_last_d_i  (commit_last_d),
+      .commit_score_i   (commit_score),
+      .done_valid_i     (done_valid),
+      .done_queue_i     (done_queue),
+      .done_seq_i       (done_seq),
+      .done_err_i       (done_err),
+      .done_cause_i     (done_cause),
+      .done_last_ok_i   (done_last_ok),
+      .done_last_d_i    (done_last_d),
+      .done_score_i     (done_score),
+      .done_index_i     (done_index),
+      .squash_i         (squash),
+      .squash_seq_i     (squash_seq),
+      .busy_i           (queue_busy),
+      .record_wait_i    (record_wait),
+      .release_i        (queue_release),
+      .clear_i          (queue_clear),
+      .halt_o           (halt),
+      .halt_index_o     (halt_index),
+      .halt_seq_o       (halt_seq),
+      .halting_o        (halting),
+      .halted_o         (halted),
+      .halt_squash_seq_o(halt_squash_seq),
+      .irq_o            (trap_irq),
+      .trap_info_o      (trap_info),
+      .trap_pos_o       (trap_pos),
+      .trap_score_o     (trap_score),
+      .stat_traps_o     (stat_traps)
   );
 
   rds_rdma #(
@@ -348,15 +418,14 @@ module rds_top (
 
   generate
     for (a = 0; a < ARRAYS; a = a + 1) begin : g_feeder
-      localparam integer QREQ = 1 + 2 * a;
-      localparam integer TREQ = 2 + 2 * a;
+      localparam integer SREQ = 1 + 2 * a;
 
       rds_feeder #(
           .ARRAY(a)
       ) u_feeder (
           .clk             (clk),
           .rst_n           (rst_n),
-          .part_i          (part),
+          .part_i          (part_feed[a*`RDS_PART_W+:`RDS_PART_W]),
           .part_pick_i     (part_pick),
           .squash_i        (squash),
           .squash_seq_i    (squash_seq),
@@ -368,6 +437,11 @@ module rds_top (
           .disp_status_o   (disp_status[a*`RDS_DISP_W+:`RDS_DISP_W]),
           .disp_cause_o    (disp_cause[a*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
           .disp_band_o     (disp_band[a*2+:2]),
+          .fault_valid_o   (fault_valid[a]),
+          .fault_queue_o   (fault_queue[a*`RDS_QUEUE_W+:`RDS_QUEUE_W]),
+          .fault_seq_o     (fault_seq[a*IDX_W+:IDX_W]),
+          .fault_index_o   (fault_index[a*IDX_W+:IDX_W]),
+          .fault_cause_o   (fault_cause[a*`RDS_CAUSE_W+:`RDS_CAUSE_W]),
           .acq_valid_o     (acq_valid[a]),
           .acq_set_o       (acq_set[a*`RDS_SET_W+:`RDS_SET_W]),
           .acq_grant_i     (acq_grant[a]),
@@ -377,24 +451,15 @@ module rds_top (
           .rd_set_o        (row_set[a*`RDS_SET_W+:`RDS_SET_W]),
           .rd_sym_o        (row_sym[a*`RDS_SYM_W+:`RDS_SYM_W]),
           .rd_row_i        (row_data[a*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W]),
-          .qreq_valid_o    (req_valid[QREQ]),
-          .qreq_ready_i    (req_ready[QREQ]),
-          .qreq_addr_o     (req_addr[QREQ*ADDR_W+:ADDR_W]),
-          .qreq_len_o      (req_len[QREQ*LEN_W+:LEN_W]),
-          .qrsp_valid_i    (rsp_valid[QREQ]),
-          .qrsp_ready_o    (rsp_ready[QREQ]),
-          .qrsp_data_i     (rsp_data[QREQ*DATA_W+:DATA_W]),
-          .qrsp_err_i      (rsp_err[QREQ]),
-          .qrsp_last_i     (rsp_last[QREQ]),
-          .treq_valid_o    (req_valid[TREQ]),
-          .treq_ready_i    (req_ready[TREQ]),
-          .treq_addr_o     (req_addr[TREQ*ADDR_W+:ADDR_W]),
-          .treq_len_o      (req_len[TREQ*LEN_W+:LEN_W]),
-          .trsp_valid_i    (rsp_valid[TREQ]),
-          .trsp_ready_o    (rsp_ready[TREQ]),
-          .trsp_data_i     (rsp_data[TREQ*DATA_W+:DATA_W]),
-          .trsp_err_i      (rsp_err[TREQ]),
-          .trsp_last_i     (rsp_last[TREQ]),
+          .req_valid_o     (req_valid[SREQ+:2]),
+          .req_ready_i     (req_ready[SREQ+:2]),
+          .req_addr_o      (req_addr[SREQ*ADDR_W+:2*ADDR_W]),
+          .req_len_o       (req_len[SREQ*LEN_W+:2*LEN_W]),
+          .rsp_valid_i     (rsp_valid[SREQ+:2]),
+          .rsp_ready_o     (rsp_ready[SREQ+:2]),
+          .rsp_data_i      (rsp_data[SREQ*DATA_W+:2*DATA_W]),
+          .rsp_err_i       (rsp_err[SREQ+:2]),
+          .rsp_last_i      (rsp_last[SREQ+:2]),
           .job_valid_o     (job_valid[a]),
           .job_ready_i     (job_ready[a]),
           .job_o           (job[a*`RDS_JOB_W+:`RDS_JOB_W]),
@@ -462,7 +527,7 @@ module rds_top (
   rds_core u_core (
       .clk        (clk),
       .rst_n      (rst_n),
-      .part_i     (part),
+      .part_i     (part_next),
       .idle_o     (core_idle),
       .job_valid_i(job_valid),
       .job_ready_o(job_ready),
@@ -501,7 +566,7 @@ module rds_top (
   rds_tb u_tb (
       .clk             (clk),
       .rst_n           (rst_n),
-      .part_i          (part),
+      .part_i          (part_next),
       .dir_we_i        (dir_we),
       .dir_addr_i      (dir_addr),
       .dir_bytes_i     (dir_bytes),

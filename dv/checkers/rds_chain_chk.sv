@@ -31,16 +31,36 @@ module rds_chain_chk #(
     leader[3] = join_all ? 0 : (join23 ? 2 : 3);
   end
 
+  // Leader and width of the group of each array under a partition
+  function automatic logic [4*ARRAYS-1:0] groups(logic [`RDS_PART_W-1:0] part);
+    groups = {2'd3, `RDS_BAND_64, 2'd2, `RDS_BAND_64, 2'd1, `RDS_BAND_64, 2'd0, `RDS_BAND_64};
+    if (part[`RDS_PART_JOINALL]) begin
+      groups = {4{2'd0, `RDS_BAND_256}};
+    end else begin
+      if (part[`RDS_PART_JOIN01]) groups[7:0] = {2{2'd0, `RDS_BAND_128}};
+      if (part[`RDS_PART_JOIN23]) groups[15:8] = {2{2'd2, `RDS_BAND_128}};
+    end
+  endfunction
+
+  // Arrays whose group changes at this edge
+  logic [ARRAYS-1:0] moving;
+  always_comb begin
+    for (int m = 0; m < ARRAYS; m++) begin
+      moving[m] = groups(part_i)[4*m+:4] != groups(part_reg)[4*m+:4];
+    end
+  end
+
   // Properties also take the sampled rst_n, because disable iff reads the live
   // reset, which is high again at the edge that ends a reset.
 
-  // Partition changes are legal and happen only while idle
+  // Partition changes are legal and move only idle arrays with no job offered
+  // Arrays that keep their group may run through the change.
   p_part_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && part_i[`RDS_PART_JOINALL] |-> part_i[`RDS_PART_JOIN01] && part_i[`RDS_PART_JOIN23]);
   p_part_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (part_i != part_reg) |-> (idle_o == '1) && (job_valid_i & ~lead_o) == '0);
+      rst_n && (part_i != part_reg) |-> (moving & ~idle_o) == '0 && (moving & job_valid_i) == '0);
 
   genvar a;
   generate

@@ -3,44 +3,40 @@
 `include "rds_defs.vh"
 
 module rds_feeder_chk (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       pick_valid_i,
-    input logic                       pick_ready_o,
-    input logic                       disp_valid_o,
-    input logic [    `RDS_DISP_W-1:0] disp_status_o,
-    input logic [   `RDS_CAUSE_W-1:0] disp_cause_o,
-    input logic                       acq_valid_o,
-    input logic                       acq_grant_i,
-    input logic                       qreq_valid_o,
-    input logic                       qreq_ready_i,
-    input logic [`RDS_AXI_ADDR_W-1:0] qreq_addr_o,
-    input logic [               15:0] qreq_len_o,
-    input logic                       treq_valid_o,
-    input logic                       treq_ready_i,
-    input logic [`RDS_AXI_ADDR_W-1:0] treq_addr_o,
-    input logic [               15:0] treq_len_o,
-    input logic                       job_valid_o,
-    input logic                       job_ready_i,
-    input logic [     `RDS_JOB_W-1:0] job_o,
-    input logic                       q_valid_o,
-    input logic                       q_ready_i,
-    input logic [     `RDS_SYM_W-1:0] q_sym_o,
-    input logic [`RDS_PROF_ROW_W-1:0] q_prow_o,
-    input logic                       t_valid_o,
-    input logic                       t_ready_i,
-    input logic [     `RDS_SYM_W-1:0] t_sym_o,
-    input logic                       res_valid_i,
-    input logic                       res_ready_o,
-    input logic                       abort_o,
-    input logic                       flush_i,
-    input logic                       commit_valid_o,
-    input logic [   `RDS_CAUSE_W-1:0] commit_cause_o,
-    input logic                       cmp_valid_o,
-    input logic                       cmp_ready_i,
-    input logic [     `RDS_RES_W-1:0] cmp_res_o,
-    input logic [     `RDS_CTX_W-1:0] cmp_ctx_o,
-    input logic [                1:0] group_band
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         pick_valid_i,
+    input logic                         pick_ready_o,
+    input logic                         disp_valid_o,
+    input logic [      `RDS_DISP_W-1:0] disp_status_o,
+    input logic [     `RDS_CAUSE_W-1:0] disp_cause_o,
+    input logic                         acq_valid_o,
+    input logic                         acq_grant_i,
+    input logic [                  1:0] req_valid_o,
+    input logic [                  1:0] req_ready_i,
+    input logic [2*`RDS_AXI_ADDR_W-1:0] req_addr_o,
+    input logic [             2*16-1:0] req_len_o,
+    input logic                         job_valid_o,
+    input logic                         job_ready_i,
+    input logic [       `RDS_JOB_W-1:0] job_o,
+    input logic                         q_valid_o,
+    input logic                         q_ready_i,
+    input logic [       `RDS_SYM_W-1:0] q_sym_o,
+    input logic [  `RDS_PROF_ROW_W-1:0] q_prow_o,
+    input logic                         t_valid_o,
+    input logic                         t_ready_i,
+    input logic [       `RDS_SYM_W-1:0] t_sym_o,
+    input logic                         res_valid_i,
+    input logic                         res_ready_o,
+    input logic                         abort_o,
+    input logic                         flush_i,
+    input logic                         commit_valid_o,
+    input logic [     `RDS_CAUSE_W-1:0] commit_cause_o,
+    input logic                         cmp_valid_o,
+    input logic                         cmp_ready_i,
+    input logic [       `RDS_RES_W-1:0] cmp_res_o,
+    input logic [       `RDS_CTX_W-1:0] cmp_ctx_o,
+    input logic [                  1:0] group_band
 );
 
   localparam int DISPATCH_CYCLES = 64;
@@ -84,37 +80,27 @@ module rds_feeder_chk (
   else $error("rds_feeder: granted set not answered as dispatched");
 
   // Requests and streams hold until taken
-  a_qreq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && qreq_valid_o && !qreq_ready_i |=> qreq_valid_o && $stable(
-      qreq_addr_o
-  ) && $stable(
-      qreq_len_o
-  ))
-  else $error("rds_feeder: query request changed before it was taken");
+  for (genvar slot = 0; slot < 2; slot++) begin : g_req
+    wire [`RDS_AXI_ADDR_W-1:0] addr = req_addr_o[slot*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W];
+    wire [15:0] len = req_len_o[slot*16+:16];
 
-  a_treq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && treq_valid_o && !treq_ready_i |=> treq_valid_o && $stable(
-      treq_addr_o
-  ) && $stable(
-      treq_len_o
-  ))
-  else $error("rds_feeder: target request changed before it was taken");
+    // Take $stable of the port slices, not of the nets above. With those nets,
+    // the property failed in Verilator 5.052 on slot 1 requests that held.
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && req_valid_o[slot] && !req_ready_i[slot] |=> req_valid_o[slot] && $stable(
+        req_addr_o[slot*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W]
+    ) && $stable(
+        req_len_o[slot*16+:16]
+    ))
+    else $error("rds_feeder: read request of slot %0d changed before it was taken", slot);
 
-  a_qreq_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && qreq_valid_o |->
-      qreq_addr_o[3:0] == 4'd0 && qreq_len_o[3:0] == 4'd0 && qreq_len_o != 16'd0 &&
-      9'(qreq_addr_o[7:0]) + 9'(qreq_len_o) <= 9'd256)
-  else $error("rds_feeder: query request crosses a 256-byte block");
-
-  a_treq_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && treq_valid_o |->
-      treq_addr_o[3:0] == 4'd0 && treq_len_o[3:0] == 4'd0 && treq_len_o != 16'd0 &&
-      9'(treq_addr_o[7:0]) + 9'(treq_len_o) <= 9'd256)
-  else $error("rds_feeder: target request crosses a 256-byte block");
+    a_req_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && req_valid_o[slot] |->
+        addr[3:0] == 4'd0 && len[3:0] == 4'd0 && len != 16'd0 && 9'(addr[7:0]) + 9'(len) <= 9'd256)
+    else $error("rds_feeder: read request of slot %0d crosses a 256-byte block", slot);
+  end
 
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,14 +191,10 @@ bind rds_feeder rds_feeder_chk u_rds_feeder_chk (
     .disp_cause_o  (disp_cause_o),
     .acq_valid_o   (acq_valid_o),
     .acq_grant_i   (acq_grant_i),
-    .qreq_valid_o  (qreq_valid_o),
-    .qreq_ready_i  (qreq_ready_i),
-    .qreq_addr_o   (qreq_addr_o),
-    .qreq_len_o    (qreq_len_o),
-    .treq_valid_o  (treq_valid_o),
-    .treq_ready_i  (treq_ready_i),
-    .treq_addr_o   (treq_addr_o),
-    .treq_len_o    (treq_len_o),
+    .req_valid_o   (req_valid_o),
+    .req_ready_i   (req_ready_i),
+    .req_addr_o    (req_addr_o),
+    .req_len_o     (req_len_o),
     .job_valid_o   (job_valid_o),
     .job_ready_i   (job_ready_i),
     .job_o         (job_o),

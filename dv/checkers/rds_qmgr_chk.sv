@@ -35,17 +35,12 @@ module rds_qmgr_chk (
     input logic [                    `RDS_NUM_ARRAYS-1:0] disp_valid_i,
     input logic                                          done_valid_i,
     input logic [                       `RDS_QUEUE_W-1:0] done_queue_i,
-    input logic [                  `RDS_NUM_ARRAYS*2-1:0] commit_valid_i,
-    input logic [     `RDS_NUM_ARRAYS*2*`RDS_QUEUE_W-1:0] commit_queue_i,
-    input logic [       `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_seq_i,
-    input logic [                    `RDS_NUM_QUEUES-1:0] commit_valid,
-    input logic [         `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] commit_seq,
     input logic [                    `RDS_NUM_QUEUES-1:0] eligible,
     input logic [                    `RDS_NUM_QUEUES-1:0] pick,
     input logic [                  `RDS_NUM_QUEUES*2-1:0] queue_leader,
     input logic [                    `RDS_NUM_ARRAYS-1:0] leader_mask,
     input logic [                        `RDS_PART_W-1:0] part_current,
-    input logic                                          pick_pause
+    input logic [                    `RDS_NUM_ARRAYS-1:0] pick_pause
 );
 
   // Leaders of the partition in force, which may still hand over old picks
@@ -137,7 +132,7 @@ module rds_qmgr_chk (
     for (q = 0; q < `RDS_NUM_QUEUES; q = q + 1) begin : g_queue
       a_pick_eligible :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rst_n && pick[q] |-> eligible[q] && !pick_pause)
+          rst_n && pick[q] |-> eligible[q] && !pick_pause[queue_leader[q*2+:2]])
       else $error("rds_qmgr: queue %0d picked while not eligible", q);
 
       a_pick_group :
@@ -152,53 +147,7 @@ module rds_qmgr_chk (
       rst_n |-> $countones(pick) <= `RDS_NUM_ARRAYS)
   else $error("rds_qmgr: more picks than groups in one cycle");
 
-  // Trap commits: each queue takes the oldest of the commits made for it, and
-  // only a commit that one of the sources made
-  localparam int COMMITS = 2 * `RDS_NUM_ARRAYS;
-  localparam int IDX_W = `RDS_IDX_W;
-
-  function automatic logic not_younger(input logic [IDX_W-1:0] seq, input logic [IDX_W-1:0] than);
-    logic [IDX_W-1:0] gap;
-    gap = than - seq;
-    return !gap[IDX_W-1];
-  endfunction
-
-  logic [`RDS_NUM_QUEUES-1:0] commit_made;
-  logic [`RDS_NUM_QUEUES-1:0] commit_found;
-  int commit_count[`RDS_NUM_QUEUES];
-  always_comb begin
-    commit_made = '0;
-    commit_found = '0;
-    for (int q = 0; q < `RDS_NUM_QUEUES; q++) commit_count[q] = 0;
-    for (int i = 0; i < COMMITS; i++) begin
-      if (commit_valid_i[i]) begin
-        automatic int q = int'(commit_queue_i[i*`RDS_QUEUE_W+:`RDS_QUEUE_W]);
-        commit_made[q] = 1'b1;
-        commit_count[q]++;
-        if (commit_seq_i[i*IDX_W+:IDX_W] == commit_seq[q*IDX_W+:IDX_W]) commit_found[q] = 1'b1;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < COMMITS; i++) begin : g_commit
-    wire [`RDS_QUEUE_W-1:0] commit_queue_of = commit_queue_i[i*`RDS_QUEUE_W+:`RDS_QUEUE_W];
-    a_commit_oldest :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && commit_valid_i[i] |-> commit_valid[commit_queue_of] &&
-        not_younger(commit_seq[commit_queue_of*IDX_W+:IDX_W], commit_seq_i[i*IDX_W+:IDX_W]))
-    else $error("rds_qmgr: commit %0d of queue %0d lost to a younger one", i, commit_queue_of);
-  end
-
-  a_commit_made :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n |-> (commit_valid & ~(commit_made & commit_found)) == '0)
-  else $error("rds_qmgr: queue commit that no source made");
-
   // Cover the main events
-  c_two_commits :
-  cover property (@(posedge clk) disable iff (!rst_n) rst_n && commit_valid != '0 &&
-    $countones(commit_valid_i) > $countones(commit_valid));
-
   c_pick :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && pick != '0);
 
@@ -362,17 +311,12 @@ bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
     .disp_valid_i  (disp_valid_i),
     .done_valid_i  (done_valid_i),
     .done_queue_i  (done_queue_i),
-    .commit_valid_i(commit_valid_i),
-    .commit_queue_i(commit_queue_i),
-    .commit_seq_i  (commit_seq_i),
-    .commit_valid  (commit_valid),
-    .commit_seq    (commit_seq),
     .eligible      (eligible),
     .pick          (pick),
     .queue_leader  (queue_leader),
     .leader_mask   (leader_mask),
     .part_current  (part_current),
-    .pick_pause    (part_accept_reg)
+    .pick_pause    (back)
 );
 
 bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
@@ -387,14 +331,14 @@ bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
     .visible_o      (visible_o),
     .irq_clear_o    (irq_clear_o),
     .cpl_prod_reg   (cpl_prod_reg),
-    .squash_seq_reg (squash_seq_reg),
+    .squash_seq_reg (squash_seq),
     .squashing      (squashing),
     .back_reg       (back_reg),
     .back_count_reg (back_count_reg),
     .fetch_seq_reg  (fetch_seq_reg),
     .start_seq_reg  (start_seq_reg),
     .flight_reg     (flight_reg),
-    .state_reg      (state_reg),
+    .state_reg      (state_shown),
     .early_valid_reg(early_valid_reg),
     .early_seq_reg  (early_seq_reg)
 );

@@ -21,6 +21,7 @@
 #define RDS_REG_STAT_JOBS            0x00A0u
 #define RDS_REG_STAT_PUBLISH_REJECTS 0x00A4u
 #define RDS_REG_STAT_IGNORED         0x00A8u
+#define RDS_REG_STAT_TRAPS           0x00ACu
 #define RDS_REG_QUEUE                0x1000u
 #define RDS_REG_QUEUE_STRIDE         0x0040u
 #define RDS_REG_MATRIX               0x4000u

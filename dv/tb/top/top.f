@@ -8,10 +8,13 @@ dv/checkers/rds_chain_chk.sv
 dv/checkers/rds_maxz_chk.sv
 dv/checkers/rds_feeder_chk.sv
 dv/checkers/rds_feeder_slots_chk.sv
+dv/checkers/rds_feeder_residues_chk.sv
 dv/checkers/rds_fifo_chk.sv
 dv/checkers/rds_profile_chk.sv
 dv/checkers/rds_rdma_chk.sv
 dv/checkers/rds_qmgr_chk.sv
+dv/checkers/rds_trap_chk.sv
+dv/checkers/rds_reconf_chk.sv
 dv/checkers/rds_wrback_chk.sv
 dv/checkers/rds_tbstore_chk.sv
 dv/checkers/rds_tballoc_chk.sv
