@@ -210,6 +210,7 @@ module tb_top;
   `include "tb_top_reg_tests.svh"
   `include "tb_top_tb_tests.svh"
   `include "tb_top_trap2_tests.svh"
+  `include "tb_top_reconf_tests.svh"
 
   initial begin
     int poll_gap;
@@ -334,6 +335,18 @@ module tb_top;
       join
       "top_flush": fork
         test_flush();
+      join
+      "top_reconf_zero_loss": fork
+        test_reconf_zero_loss();
+      join
+      "top_reconf_return": fork
+        test_reconf_return();
+      join
+      "top_reconf_stress": fork
+        test_reconf_stress();
+      join
+      "top_reconf_corners": fork
+        test_reconf_corners();
       join
       default: report.fail({"unknown test ", test_name});
     endcase

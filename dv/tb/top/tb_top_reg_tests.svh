@@ -86,11 +86,12 @@
     sw.bus.check(`RDS_REG_STAT_PUBLISH_REJECTS, 32'hFFFF_FFFF, 32'h0,
                  {phase, " STAT_PUBLISH_REJECTS"});
     sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, 32'h0, {phase, " STAT_IGNORED"});
+    sw.bus.check(`RDS_REG_STAT_TRAPS, 32'hFFFF_FFFF, 32'h0, {phase, " STAT_TRAPS"});
 
     // Unlisted addresses in the global area
     sw.bus.check(16'h000C, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x000C"});
     sw.bus.check(16'h004C, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x004C"});
-    sw.bus.check(16'h00AC, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x00AC"});
+    sw.bus.check(16'h00B0, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x00B0"});
 
     // Every queue
     for (int q = 0; q < QUEUES; q++) check_queue_reset(q, phase, 1'b1);

@@ -555,6 +555,7 @@
     int late = 0;
     bit met;
     wait_queue_state(queue_id, `RDS_QSTATE_HALTED, 20000, "record write error", met);
+    traps_caused++;
     if (met)
       $display("tb_top: queue %0d halted on the record write error of job %0d, cycle %0d",
                queue_id, job.index, axil.cycle);

@@ -441,6 +441,7 @@
     sw.bus.check(`RDS_REG_STAT_JOBS, 32'hFFFF_FFFF, 32'h0, "STAT_JOBS");
     sw.bus.check(`RDS_REG_STAT_PUBLISH_REJECTS, 32'hFFFF_FFFF, 32'h0, "STAT_PUBLISH_REJECTS");
     sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, 32'h0, "STAT_IGNORED");
+    sw.bus.check(`RDS_REG_STAT_TRAPS, 32'hFFFF_FFFF, 32'h0, "STAT_TRAPS");
     for (int s = 0; s < SETS; s++)
     sw.bus.check(`RDS_REG_SET_STATUS + 16'(4 * s), 32'h3FF, 32'h0, "SET_STATUS");
     for (int q = 0; q < QUEUES; q++) begin

@@ -950,6 +950,7 @@
     int later;
     int first;
     int last_d;
+    int ended_d;
     int next_diagonals;
     $display("tb_top: flush after %s", label);
     read_busy(0, base);
@@ -984,13 +985,16 @@
     next_diagonals = int'(cpl_field(next.expect_record, CPL_LAST_D)) + 1;
     total = busy_samples.size() > 0 ? busy_samples[busy_samples.size()-1].value - base : 0;
     run_ahead = total - (last_d + 1) - next_diagonals;
-    ended_low = advance_earliest(base, last_d);
-    ended_high = advance_latest(base, last_d);
+    // Count a trap from its own anti-diagonal, one past LAST_D, when the array ran it
+    ended_d = last_d;
+    if (ended_cause != 0 && run_ahead > 0) ended_d = last_d + 1;
+    ended_low = advance_earliest(base, ended_d);
+    ended_high = advance_latest(base, ended_d);
     start_low = advance_earliest(base, last_d + 1 + run_ahead);
     start_high = advance_latest(base, last_d + 1 + run_ahead);
     sequence_bursts(ended, ended_low, open, later, last_done);
-    $display("tb_top: %s: ended on anti-diagonal %0d between cycles %0d and %0d",
-             label, last_d, ended_low, ended_high);
+    $display("tb_top: %s: ended on anti-diagonal %0d (LAST_D %0d) between cycles %0d and %0d",
+             label, ended_d, last_d, ended_low, ended_high);
     $display("tb_top: %s: %0d anti-diagonals run ahead, the last by cycle %0d", label, run_ahead,
              advance_latest(base, last_d + run_ahead));
     $display("tb_top: %s: its sequence reads: %0d open at the end, %0d issued after, last in at %0d",

@@ -8,6 +8,9 @@
   localparam logic [31:0] QUEUE_PARKED = 32'h1 << `RDS_QSTATUS_PARKED;
   localparam logic [31:0] PARKED_FIELDS = 32'h7 << `RDS_QSTATUS_PARKED;
 
+  // Halts that the test has caused and waited for, to compare with STAT_TRAPS
+  int traps_caused = 0;
+
   function automatic string state_name(int state);
     case (state)
       0: return "idle";
@@ -114,6 +117,7 @@
     int queue_id = job.queue;
     bit met;
     wait_queue_state(queue_id, `RDS_QSTATE_HALTED, limit, "trap", met);
+    traps_caused++;
     if (met)
       $display("tb_top: queue %0d halted on job %0d (cause %0d, LAST_D %0d), cycle %0d", queue_id,
                job.index, cpl_field(job.expect_record, CPL_CAUSE),
@@ -135,6 +139,9 @@
     logic [31:0] value;
     bit met;
     wait_queue_state(queue_id, `RDS_QSTATE_HALTED, limit, "failed record", met);
+
+    // Count two halts for a failed trap record, one for the trap and one for the failed write
+    traps_caused += cpl_field(job.expect_record, CPL_TRAPPED) ? 2 : 1;
     if (met)
       $display("tb_top: queue %0d halted on the failed record of job %0d, cycle %0d", queue_id,
                job.index, axil.cycle);
@@ -257,6 +264,10 @@
     sw.bus.read(`RDS_REG_STAT_JOBS, value);
     if (value != records)
       record_error($sformatf("%s: STAT_JOBS %0d, %0d records seen", phase, value, records));
+    sw.bus.read(`RDS_REG_STAT_TRAPS, value);
+    $display("tb_top: %s: STAT_TRAPS %0d, %0d halts caused", phase, value, traps_caused);
+    if (value != traps_caused)
+      record_error($sformatf("%s: STAT_TRAPS %0d, %0d halts caused", phase, value, traps_caused));
   endtask
 
   // Short job of either alphabet whose target is a mutated query

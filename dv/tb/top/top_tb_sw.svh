@@ -441,9 +441,11 @@
       longint cells_seen = 0;
       longint cells_counted = 0;
       int records = 0;
+      int trapped = 0;
       for (int q = 0; q < QUEUES; q++)
       for (int k = 0; k < finished[q].size(); k++) begin
         cells_seen += cpl_field(finished[q][k].expect_record, CPL_CELLS);
+        trapped += int'(cpl_field(finished[q][k].expect_record, CPL_TRAPPED));
         records++;
       end
       for (int a = 0; a < ARRAYS; a++) begin
@@ -456,5 +458,9 @@
       bus.read(`RDS_REG_STAT_JOBS, value);
       if (value != records)
         report.error($sformatf("%s: STAT_JOBS %0d, %0d records seen", phase, value, records));
+      bus.read(`RDS_REG_STAT_TRAPS, value);
+      if (value != trapped)
+        report.error($sformatf("%s: STAT_TRAPS %0d, %0d trap records seen", phase, value,
+                               trapped));
     endtask
   endclass
