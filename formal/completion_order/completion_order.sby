@@ -1,33 +1,49 @@
 # Completion order of one queue
 #
-# One rds_qmgr_queue with every input free: register writes, picks,
-# dispatch answers and completions from the result writer come in any
-# order and in any cycle. The properties are that the completion producer
-# index moves by at most one per cycle (a queue reset aside), and that it
-# passes a sequence number only after an OKAY completion of that number
-# which no squash has covered since. The sequence number is free and held.
-# The proof task is k-induction at depth 4, which is unbounded. The bmc
-# task also runs the first 24 cycles from reset.
+# One rds_qmgr_queue and the trap unit rds_trap at full size (16-bit sequence
+# numbers and indices), with every input free: register writes, picks,
+# dispatch answers, dispatch faults, trap commits from the eight sources, job
+# starts, squash-backs for a partition change and completions from the result
+# writer come in any order and in any cycle. The other fifteen queues of the
+# trap unit stay idle. These ports carry a valid and no ready, so the
+# interface gives them no handshake to assume, and a free input covers every
+# order in which the rest of the block can present them.
+# The properties are that the completion producer index moves by at most one
+# per cycle (a queue reset aside), and that it passes a sequence number only
+# after an OKAY completion of that number which no squash has covered since.
+# A squash here is any of three: a halt on a trap, a halt on a failed
+# completion record, or a squash-back. The sequence number is free and held.
+#
+# Task prove is k-induction at depth 4, which is unbounded. Task bmc also runs
+# the first 24 cycles from reset. Task cover reaches, within 16 cycles, a
+# squash of the watched record by each of the three causes alone, the record
+# made visible again after each, and an early trap record made visible.
 
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
 bmc: depth 24
+cover: mode cover
+cover: depth 16
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -I . rds_defs.vh rds_qmgr_queue.v rds_completion_order_prop.sv --top rds_completion_order_prop
+read_slang -I . rds_defs.vh rds_qmgr_queue.v rds_trap.v rds_completion_order_prop.sv --top rds_completion_order_prop
 prep -top rds_completion_order_prop
+# Flatten, so that the trap registers of the other fifteen queues are dropped
+flatten
+opt_clean
 
 [files]
 ../../rtl/rds_defs.vh
 ../../rtl/rds_qmgr_queue.v
+../../rtl/rds_trap.v
 rds_completion_order_prop.sv

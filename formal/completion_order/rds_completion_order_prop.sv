@@ -3,33 +3,52 @@
 `include "rds_defs.vh"
 
 module rds_completion_order_prop (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        block_enable_i,
-    input logic [     `RDS_PART_W-1:0] part_i,
-    input logic                        wr_en_i,
-    input logic [     `RDS_QREG_W-1:0] wr_offset_i,
-    input logic [`RDS_AXIL_DATA_W-1:0] wr_data_i,
-    input logic                        pick_i,
-    input logic                        disp_valid_i,
-    input logic [     `RDS_DISP_W-1:0] disp_status_i,
-    input logic [    `RDS_CAUSE_W-1:0] disp_cause_i,
-    input logic [      `RDS_IDX_W-1:0] disp_index_i,
-    input logic [      `RDS_IDX_W-1:0] disp_seq_i,
-    input logic [                 1:0] disp_band_i,
-    input logic                        desc_drop_i,
-    input logic                        done_valid_i,
-    input logic [      `RDS_IDX_W-1:0] done_seq_i,
-    input logic                        done_err_i,
-    input logic                        done_trap_i,
-    input logic [    `RDS_CAUSE_W-1:0] done_cause_i,
-    input logic                        done_last_ok_i,
-    input logic [     `RDS_DIAG_W-1:0] done_last_d_i,
-    input logic [    `RDS_SCORE_W-1:0] done_score_i,
-    input logic [      `RDS_IDX_W-1:0] done_index_i
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      block_enable_i,
+    input logic [                   `RDS_PART_W-1:0] part_i,
+    input logic                                      wr_en_i,
+    input logic [                   `RDS_QREG_W-1:0] wr_offset_i,
+    input logic [              `RDS_AXIL_DATA_W-1:0] wr_data_i,
+    input logic                                      pick_i,
+    input logic                                      disp_valid_i,
+    input logic [                   `RDS_DISP_W-1:0] disp_status_i,
+    input logic [                    `RDS_IDX_W-1:0] disp_index_i,
+    input logic [                    `RDS_IDX_W-1:0] disp_seq_i,
+    input logic [                               1:0] disp_band_i,
+    input logic                                      desc_drop_i,
+    input logic                                      start_valid_i,
+    input logic [                    `RDS_IDX_W-1:0] start_seq_i,
+    input logic                                      back_i,
+    // Dispatch faults and trap commits, for the trap unit
+    input logic [               `RDS_NUM_ARRAYS-1:0] fault_valid_i,
+    input logic [  `RDS_NUM_ARRAYS*`RDS_QUEUE_W-1:0] fault_queue_i,
+    input logic [    `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] fault_seq_i,
+    input logic [    `RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] fault_index_i,
+    input logic [  `RDS_NUM_ARRAYS*`RDS_CAUSE_W-1:0] fault_cause_i,
+    input logic [             `RDS_NUM_ARRAYS*2-1:0] commit_valid_i,
+    input logic [`RDS_NUM_ARRAYS*2*`RDS_QUEUE_W-1:0] commit_queue_i,
+    input logic [  `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_seq_i,
+    input logic [  `RDS_NUM_ARRAYS*2*`RDS_IDX_W-1:0] commit_index_i,
+    input logic [`RDS_NUM_ARRAYS*2*`RDS_CAUSE_W-1:0] commit_cause_i,
+    input logic [             `RDS_NUM_ARRAYS*2-1:0] commit_last_ok_i,
+    input logic [ `RDS_NUM_ARRAYS*2*`RDS_DIAG_W-1:0] commit_last_d_i,
+    input logic [`RDS_NUM_ARRAYS*2*`RDS_SCORE_W-1:0] commit_score_i,
+    // Completions of the queue from the result writer
+    input logic                                      done_valid_i,
+    input logic [                    `RDS_IDX_W-1:0] done_seq_i,
+    input logic                                      done_err_i,
+    input logic                                      done_trap_i,
+    input logic [                  `RDS_CAUSE_W-1:0] done_cause_i,
+    input logic                                      done_last_ok_i,
+    input logic [                   `RDS_DIAG_W-1:0] done_last_d_i,
+    input logic [                  `RDS_SCORE_W-1:0] done_score_i,
+    input logic [                    `RDS_IDX_W-1:0] done_index_i
 );
 
   localparam int IDX_W = `RDS_IDX_W;
+  localparam int QUEUES = `RDS_NUM_QUEUES;
+  localparam int DATA_W = `RDS_AXIL_DATA_W;
 
   logic [`RDS_AXIL_DATA_W-1:0] rd_data_o;
   logic eligible_o;
@@ -40,58 +59,127 @@ module rds_completion_order_prop (
   logic [IDX_W-1:0] desc_slot_o;
   logic [`RDS_QBASE_W-1:0] cpl_base_o;
   logic [`RDS_QRING_LOG2_W-1:0] cpl_size_o;
+  logic [IDX_W-1:0] cpl_prod_o;
   logic squash_o;
   logic [IDX_W-1:0] squash_seq_o;
   logic busy_o;
+  logic record_wait_o;
+  logic release_o;
   logic visible_o;
   logic irq_set_o;
   logic irq_clear_o;
   logic ignored_o;
 
+  // Halts of queue 0 from the trap unit
+  logic [QUEUES-1:0] halt;
+  logic [QUEUES*IDX_W-1:0] halt_index;
+  logic [QUEUES*IDX_W-1:0] halt_seq;
+  logic [QUEUES-1:0] halting;
+  logic [QUEUES-1:0] halted;
+  logic [QUEUES*IDX_W-1:0] halt_squash_seq;
+  logic [QUEUES-1:0] trap_irq;
+  logic [QUEUES*DATA_W-1:0] trap_info;
+  logic [QUEUES*DATA_W-1:0] trap_pos;
+  logic [QUEUES*DATA_W-1:0] trap_score;
+
   rds_qmgr_queue #(
       .QUEUE(0)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .block_enable_i(block_enable_i),
-      .part_i        (part_i),
-      .wr_en_i       (wr_en_i),
-      .wr_offset_i   (wr_offset_i),
-      .wr_data_i     (wr_data_i),
-      .rd_offset_i   (`RDS_QREG_CPL_PROD),
-      .rd_data_o     (rd_data_o),
-      .pick_i        (pick_i),
-      .disp_valid_i  (disp_valid_i),
-      .disp_status_i (disp_status_i),
-      .disp_cause_i  (disp_cause_i),
-      .disp_index_i  (disp_index_i),
-      .disp_seq_i    (disp_seq_i),
-      .disp_band_i   (disp_band_i),
-      .desc_drop_i   (desc_drop_i),
-      .done_valid_i  (done_valid_i),
-      .done_seq_i    (done_seq_i),
-      .done_err_i    (done_err_i),
-      .done_trap_i   (done_trap_i),
-      .done_cause_i  (done_cause_i),
-      .done_last_ok_i(done_last_ok_i),
-      .done_last_d_i (done_last_d_i),
-      .done_score_i  (done_score_i),
-      .done_index_i  (done_index_i),
-      .eligible_o    (eligible_o),
-      .leader_o      (leader_o),
-      .fetch_index_o (fetch_index_o),
-      .fetch_seq_o   (fetch_seq_o),
-      .desc_base_o   (desc_base_o),
-      .desc_slot_o   (desc_slot_o),
-      .cpl_base_o    (cpl_base_o),
-      .cpl_size_o    (cpl_size_o),
-      .squash_o      (squash_o),
-      .squash_seq_o  (squash_seq_o),
-      .busy_o        (busy_o),
-      .visible_o     (visible_o),
-      .irq_set_o     (irq_set_o),
-      .irq_clear_o   (irq_clear_o),
-      .ignored_o     (ignored_o)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .block_enable_i   (block_enable_i),
+      .part_i           (part_i),
+      .wr_en_i          (wr_en_i),
+      .wr_offset_i      (wr_offset_i),
+      .wr_data_i        (wr_data_i),
+      .rd_offset_i      (`RDS_QREG_CPL_PROD),
+      .rd_data_o        (rd_data_o),
+      .pick_i           (pick_i),
+      .disp_valid_i     (disp_valid_i),
+      .disp_status_i    (disp_status_i),
+      .disp_index_i     (disp_index_i),
+      .disp_seq_i       (disp_seq_i),
+      .disp_band_i      (disp_band_i),
+      .desc_drop_i      (desc_drop_i),
+      .start_valid_i    (start_valid_i),
+      .start_seq_i      (start_seq_i),
+      .back_i           (back_i),
+      .done_valid_i     (done_valid_i),
+      .done_seq_i       (done_seq_i),
+      .done_err_i       (done_err_i),
+      .done_trap_i      (done_trap_i),
+      .halt_i           (halt[0]),
+      .halt_index_i     (halt_index[IDX_W-1:0]),
+      .halt_seq_i       (halt_seq[IDX_W-1:0]),
+      .halting_i        (halting[0]),
+      .halted_i         (halted[0]),
+      .halt_squash_seq_i(halt_squash_seq[IDX_W-1:0]),
+      .trap_info_i      (trap_info[DATA_W-1:0]),
+      .trap_pos_i       (trap_pos[DATA_W-1:0]),
+      .trap_score_i     (trap_score[DATA_W-1:0]),
+      .eligible_o       (eligible_o),
+      .leader_o         (leader_o),
+      .fetch_index_o    (fetch_index_o),
+      .fetch_seq_o      (fetch_seq_o),
+      .desc_base_o      (desc_base_o),
+      .desc_slot_o      (desc_slot_o),
+      .cpl_base_o       (cpl_base_o),
+      .cpl_size_o       (cpl_size_o),
+      .cpl_prod_o       (cpl_prod_o),
+      .squash_o         (squash_o),
+      .squash_seq_o     (squash_seq_o),
+      .busy_o           (busy_o),
+      .record_wait_o    (record_wait_o),
+      .release_o        (release_o),
+      .visible_o        (visible_o),
+      .irq_set_o        (irq_set_o),
+      .irq_clear_o      (irq_clear_o),
+      .ignored_o        (ignored_o)
+  );
+
+  // The other queues of the trap unit stay idle
+  rds_trap u_trap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disp_valid_i     (fault_valid_i),
+      .disp_queue_i     (fault_queue_i),
+      .disp_seq_i       (fault_seq_i),
+      .disp_index_i     (fault_index_i),
+      .disp_cause_i     (fault_cause_i),
+      .commit_valid_i   (commit_valid_i),
+      .commit_queue_i   (commit_queue_i),
+      .commit_seq_i     (commit_seq_i),
+      .commit_index_i   (commit_index_i),
+      .commit_cause_i   (commit_cause_i),
+      .commit_last_ok_i (commit_last_ok_i),
+      .commit_last_d_i  (commit_last_d_i),
+      .commit_score_i   (commit_score_i),
+      .done_valid_i     (done_valid_i),
+      .done_queue_i     ({`RDS_QUEUE_W{1'b0}}),
+      .done_seq_i       (done_seq_i),
+      .done_err_i       (done_err_i),
+      .done_cause_i     (done_cause_i),
+      .done_last_ok_i   (done_last_ok_i),
+      .done_last_d_i    (done_last_d_i),
+      .done_score_i     (done_score_i),
+      .done_index_i     (done_index_i),
+      .squash_i         ({{(QUEUES - 1) {1'b0}}, squash_o}),
+      .squash_seq_i     ({{((QUEUES - 1) * IDX_W) {1'b0}}, squash_seq_o}),
+      .busy_i           ({{(QUEUES - 1) {1'b0}}, busy_o}),
+      .record_wait_i    ({{(QUEUES - 1) {1'b0}}, record_wait_o}),
+      .release_i        ({{(QUEUES - 1) {1'b0}}, release_o}),
+      .clear_i          ({{(QUEUES - 1) {1'b0}}, irq_clear_o}),
+      .halt_o           (halt),
+      .halt_index_o     (halt_index),
+      .halt_seq_o       (halt_seq),
+      .halting_o        (halting),
+      .halted_o         (halted),
+      .halt_squash_seq_o(halt_squash_seq),
+      .irq_o            (trap_irq),
+      .trap_info_o      (trap_info),
+      .trap_pos_o       (trap_pos),
+      .trap_score_o     (trap_score),
+      .stat_traps_o     ()
   );
 
   // Start in reset
@@ -154,6 +242,43 @@ module rds_completion_order_prop (
   always_comb begin
     if (rst_n && (cpl_prod == watched) && visible_o && !irq_clear_o) begin
       assert (ok_seen || watched_ok);
+    end
+  end
+
+  // Halts on a trap, on a failed record, and squash-backs reach the watched record
+  wire  halt_on_trap = halt[0] && !(done_valid_i && done_err_i);
+  wire  record_failed = halt[0] && done_valid_i && done_err_i;
+  logic trap_seen;
+  logic back_seen;
+  logic failed_seen;
+  logic squash_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trap_seen   <= 1'b0;
+      back_seen   <= 1'b0;
+      failed_seen <= 1'b0;
+      squash_seen <= 1'b0;
+    end else begin
+      trap_seen   <= trap_seen || halt_on_trap;
+      back_seen   <= back_seen || (back_i && !squash_o);
+      failed_seen <= failed_seen || record_failed;
+      squash_seen <= squash_seen || watched_squashed;
+    end
+  end
+
+  wire watched_visible = rst_n && (cpl_prod == watched) && visible_o;
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (halt_on_trap && !squash_o);
+      cover (watched_squashed && trap_seen && !back_seen && !failed_seen);
+      cover (watched_squashed && back_seen && !trap_seen && !failed_seen);
+      cover (watched_squashed && failed_seen && !trap_seen && !back_seen);
+      cover (watched_visible && squash_seen && trap_seen);
+      cover (watched_visible && squash_seen && back_seen);
+      cover (watched_visible && squash_seen && failed_seen);
+      cover (watched_visible && dut.early_valid_reg && (dut.early_seq_reg == watched));
     end
   end
 

@@ -1,0 +1,534 @@
+// Dispatch across a partition change
+
+`include "rds_defs.vh"
+
+module rds_reconf_dispatch_prop #(
+    parameter int PASS_CYCLES = 8,
+    parameter int DRAIN_SLACK = 8
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    // Register writes
+    input logic                        write_valid,
+    input logic [`RDS_AXIL_ADDR_W-1:0] write_addr,
+    input logic [`RDS_AXIL_DATA_W-1:0] write_data,
+    // Memory and group leader choices
+    input logic                        req_ready,
+    input logic                        rsp_valid,
+    input logic [ `RDS_AXI_DATA_W-1:0] rsp_data,
+    input logic [ `RDS_NUM_ARRAYS-1:0] take_ready,
+    input logic [ `RDS_NUM_ARRAYS-1:0] answer_go,
+    input logic [ `RDS_NUM_ARRAYS-1:0] start_go,
+    input logic [ `RDS_NUM_ARRAYS-1:0] end_go
+);
+
+  localparam int ARRAYS = `RDS_NUM_ARRAYS;
+  localparam int QUEUES = `RDS_NUM_QUEUES;
+  localparam int QW = `RDS_QUEUE_W;
+  localparam int IDX_W = `RDS_IDX_W;
+  localparam int PART_W = `RDS_PART_W;
+  localparam int AGE_W = 6;
+  localparam int SOURCES = 2 * ARRAYS;
+
+  // Queue manager outputs
+  logic awready;
+  logic bvalid;
+  logic [ARRAYS-1:0] pick_valid;
+  logic [`RDS_DESC_W-1:0] pick_desc;
+  logic [`RDS_CTX_W-1:0] pick_ctx;
+  logic req_valid;
+  logic rsp_ready;
+  logic [QUEUES-1:0] squash;
+  logic [QUEUES*IDX_W-1:0] squash_seq;
+  logic [PART_W-1:0] part_pick;
+  logic [ARRAYS*PART_W-1:0] part_feed;
+
+  // Group leader model outputs
+  logic [ARRAYS-1:0] pick_ready;
+  logic [ARRAYS-1:0] disp_valid;
+  logic [ARRAYS*`RDS_DISP_W-1:0] disp_status;
+  logic [ARRAYS*2-1:0] disp_band;
+  logic [ARRAYS-1:0] start_valid;
+  logic [ARRAYS*QW-1:0] start_queue;
+  logic [ARRAYS*IDX_W-1:0] start_seq;
+  logic [ARRAYS-1:0] waiting;
+  logic [ARRAYS-1:0] array_idle;
+  logic done_valid;
+  logic [QW-1:0] done_queue;
+  logic [IDX_W-1:0] done_seq;
+
+  // Unused outputs of the queue manager
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_wready;
+  logic [1:0] unused_bresp;
+  logic unused_arready;
+  logic [`RDS_AXIL_DATA_W-1:0] unused_rdata;
+  logic [1:0] unused_rresp;
+  logic unused_rvalid;
+  logic unused_irq;
+  logic unused_cfg_wr_valid;
+  logic [`RDS_AXIL_ADDR_W-1:0] unused_cfg_addr;
+  logic [`RDS_AXIL_DATA_W-1:0] unused_cfg_wdata;
+  logic unused_cfg_rd_valid;
+  logic [`RDS_AXIL_ADDR_W-1:0] unused_cfg_rd_addr;
+  logic [`RDS_AXI_ADDR_W-1:0] unused_req_addr;
+  logic [15:0] unused_req_len;
+  logic [QUEUES-1:0] unused_queue_busy;
+  logic [QUEUES-1:0] unused_record_wait;
+  logic [QUEUES-1:0] unused_release;
+  logic [QUEUES-1:0] unused_clear;
+  logic [QUEUES*`RDS_QBASE_W-1:0] unused_cpl_base;
+  logic [QUEUES*`RDS_QRING_LOG2_W-1:0] unused_cpl_size;
+  logic [QUEUES*IDX_W-1:0] unused_cpl_prod;
+  logic [PART_W-1:0] unused_part_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rds_qmgr u_qmgr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (write_addr),
+      .s_axil_awprot    (3'd0),
+      .s_axil_awvalid   (write_valid),
+      .s_axil_awready   (awready),
+      .s_axil_wdata     (write_data),
+      .s_axil_wstrb     (4'hF),
+      .s_axil_wvalid    (write_valid),
+      .s_axil_wready    (unused_wready),
+      .s_axil_bresp     (unused_bresp),
+      .s_axil_bvalid    (bvalid),
+      .s_axil_bready    (1'b1),
+      .s_axil_araddr    ({`RDS_AXIL_ADDR_W{1'b0}}),
+      .s_axil_arprot    (3'd0),
+      .s_axil_arvalid   (1'b0),
+      .s_axil_arready   (unused_arready),
+      .s_axil_rdata     (unused_rdata),
+      .s_axil_rresp     (unused_rresp),
+      .s_axil_rvalid    (unused_rvalid),
+      .s_axil_rready    (1'b1),
+      .irq_o            (unused_irq),
+      .cfg_wr_valid_o   (unused_cfg_wr_valid),
+      .cfg_wr_ready_i   (1'b1),
+      .cfg_addr_o       (unused_cfg_addr),
+      .cfg_wdata_o      (unused_cfg_wdata),
+      .cfg_rd_valid_o   (unused_cfg_rd_valid),
+      .cfg_rd_addr_o    (unused_cfg_rd_addr),
+      .cfg_rd_ready_i   (1'b1),
+      .cfg_rdata_i      ({`RDS_AXIL_DATA_W{1'b0}}),
+      .publish_reject_i (1'b0),
+      .req_valid_o      (req_valid),
+      .req_ready_i      (req_ready),
+      .req_addr_o       (unused_req_addr),
+      .req_len_o        (unused_req_len),
+      .rsp_valid_i      (rsp_valid),
+      .rsp_ready_o      (rsp_ready),
+      .rsp_data_i       (rsp_data),
+      .rsp_err_i        (1'b0),
+      .rsp_last_i       (1'b0),
+      .pick_valid_o     (pick_valid),
+      .pick_ready_i     (pick_ready),
+      .pick_desc_o      (pick_desc),
+      .pick_ctx_o       (pick_ctx),
+      .disp_valid_i     (disp_valid),
+      .disp_status_i    (disp_status),
+      .disp_cause_i     ({(ARRAYS * `RDS_CAUSE_W) {1'b0}}),
+      .disp_band_i      (disp_band),
+      .start_valid_i    (start_valid),
+      .start_queue_i    (start_queue),
+      .start_seq_i      (start_seq),
+      .waiting_i        (waiting),
+      .done_valid_i     (done_valid),
+      .done_queue_i     (done_queue),
+      .done_seq_i       (done_seq),
+      .done_err_i       (1'b0),
+      .done_trap_i      (1'b0),
+      .halt_i           ({QUEUES{1'b0}}),
+      .halt_index_i     ({(QUEUES * IDX_W) {1'b0}}),
+      .halt_seq_i       ({(QUEUES * IDX_W) {1'b0}}),
+      .halting_i        ({QUEUES{1'b0}}),
+      .halted_i         ({QUEUES{1'b0}}),
+      .halt_squash_seq_i({(QUEUES * IDX_W) {1'b0}}),
+      .trap_irq_i       ({QUEUES{1'b0}}),
+      .trap_info_i      ({(QUEUES * `RDS_AXIL_DATA_W) {1'b0}}),
+      .trap_pos_i       ({(QUEUES * `RDS_AXIL_DATA_W) {1'b0}}),
+      .trap_score_i     ({(QUEUES * `RDS_AXIL_DATA_W) {1'b0}}),
+      .stat_traps_i     ({`RDS_AXIL_DATA_W{1'b0}}),
+      .queue_busy_o     (unused_queue_busy),
+      .record_wait_o    (unused_record_wait),
+      .release_o        (unused_release),
+      .clear_o          (unused_clear),
+      .cpl_base_o       (unused_cpl_base),
+      .cpl_size_o       (unused_cpl_size),
+      .cpl_prod_o       (unused_cpl_prod),
+      .squash_o         (squash),
+      .squash_seq_o     (squash_seq),
+      .part_next_o      (unused_part_next),
+      .part_pick_o      (part_pick),
+      .part_feed_o      (part_feed),
+      .array_idle_i     (array_idle),
+      .busy_cycle_i     ({ARRAYS{1'b0}}),
+      .cells_valid_i    ({ARRAYS{1'b0}}),
+      .cells_i          ({(ARRAYS * `RDS_SCORE_W) {1'b0}})
+  );
+
+  // PENDING of PART_STATUS, the one internal signal the proof reads
+  wire  pending = u_qmgr.u_reconf.pending_o;
+
+  // Start in reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Partition table: leader and band width of the group of each array
+  function automatic logic [1:0] group_leader(input logic [PART_W-1:0] part, input int array);
+    logic [1:0] leader;
+    leader = 2'(array);
+    if (part[`RDS_PART_JOINALL] || ((array < 2) && part[`RDS_PART_JOIN01])) leader = 2'd0;
+    else if ((array >= 2) && part[`RDS_PART_JOIN23]) leader = 2'd2;
+    return leader;
+  endfunction
+
+  function automatic logic [1:0] group_band(input logic [PART_W-1:0] part, input int array);
+    logic [1:0] band;
+    band = `RDS_BAND_64;
+    if (part[`RDS_PART_JOINALL]) band = `RDS_BAND_256;
+    else if ((array < 2) ? part[`RDS_PART_JOIN01] : part[`RDS_PART_JOIN23]) band = `RDS_BAND_128;
+    return band;
+  endfunction
+
+  function automatic logic [ARRAYS-1:0] group_arrays(input logic [PART_W-1:0] part,
+                                                     input int array);
+    logic [ARRAYS-1:0] members;
+    for (int b = 0; b < ARRAYS; b++) members[b] = (group_leader(part, b) == 2'(array));
+    return members;
+  endfunction
+
+  // A queue squashes a job from its squash sequence number on
+  function automatic logic covers(input logic [QW-1:0] queue, input logic [IDX_W-1:0] seq);
+    logic [IDX_W-1:0] gap;
+    gap = seq - squash_seq[queue*IDX_W+:IDX_W];
+    return squash[queue] && !gap[IDX_W-1];
+  endfunction
+
+  // Register writes: block enable, PARTITION, and the rings and enables of
+  // queues 0 and 1, with no queue command and no steering
+  wire [15:0] waddr = write_addr[15:0];
+  wire [3:0] write_queue = waddr[9:6];
+  wire [5:0] write_offset = waddr[5:0];
+  wire write_global = (waddr == `RDS_REG_CTRL) || (waddr == `RDS_REG_PARTITION);
+  wire write_ring = (waddr[15:10] == 6'b000100) && (write_queue < 4'd2) &&
+      ((write_offset == `RDS_QREG_RING_SIZE) || (write_offset == `RDS_QREG_DESC_PROD) ||
+       (write_offset == `RDS_QREG_CPL_CONS) ||
+       ((write_offset == `RDS_QREG_CTRL) && (write_data[3:1] == 3'd0)));
+
+  always_comb begin
+    if (started && write_valid) begin
+      assume (write_global || write_ring);
+      assume (write_addr[1:0] == 2'd0);
+    end
+  end
+
+  // Descriptor reads return in order, four beats each
+  logic [2:0] reads_open;
+  logic [1:0] beat;
+  wire req_take = req_valid && req_ready;
+  wire rsp_take = rsp_valid && rsp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open <= 3'd0;
+      beat <= 2'd0;
+    end else begin
+      reads_open <= reads_open + 3'(req_take) - 3'(rsp_take && (beat == 2'd3));
+      if (rsp_take) beat <= beat + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && rsp_valid) assume (reads_open != 3'd0);
+  end
+
+  // Group leader model
+  // Each leader takes one offered job at a time, answers its dispatch from the
+  // band width of its group in the partition that picks, holds a dispatched
+  // job in one slot and runs one job at a time, as the feeders do. A job runs
+  // only on the partition in force for its feeder, with the band width of its
+  // group. A squash seen in a cycle stops a job in the slot from starting from
+  // the next one, and aborts a running job. Jobs leave through the done port.
+  logic [ARRAYS-1:0] disp_reg;
+  logic [QW-1:0] disp_queue_reg[ARRAYS];
+  logic [IDX_W-1:0] disp_seq_reg[ARRAYS];
+  logic [1:0] disp_band_reg[ARRAYS];
+  logic [ARRAYS-1:0] slot_reg;
+  logic [ARRAYS-1:0] slot_squash_reg;
+  logic [QW-1:0] slot_queue_reg[ARRAYS];
+  logic [IDX_W-1:0] slot_seq_reg[ARRAYS];
+  logic [1:0] slot_band_reg[ARRAYS];
+  logic [ARRAYS-1:0] run_reg;
+  logic [ARRAYS-1:0] run_squash_reg;
+  logic [QW-1:0] run_queue_reg[ARRAYS];
+  logic [IDX_W-1:0] run_seq_reg[ARRAYS];
+  logic [ARRAYS-1:0] run_arrays_reg[ARRAYS];
+  logic [AGE_W-1:0] run_age_reg[ARRAYS];
+  logic [SOURCES-1:0] leave_reg;
+  logic [QW-1:0] leave_queue_reg[SOURCES];
+  logic [IDX_W-1:0] leave_seq_reg[SOURCES];
+  logic [ARRAYS-1:0] start_reg;
+  logic [QW-1:0] start_queue_reg[ARRAYS];
+  logic [IDX_W-1:0] start_seq_reg[ARRAYS];
+
+  logic [ARRAYS-1:0] take;
+  logic [ARRAYS-1:0] answer;
+  logic [ARRAYS-1:0] park;
+  logic [ARRAYS-1:0] fits;
+  logic [ARRAYS-1:0] leads;
+  logic [ARRAYS-1:0] start;
+  logic [ARRAYS-1:0] cut;
+  logic [ARRAYS-1:0] finish;
+  logic [SOURCES-1:0] serve;
+
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      automatic logic [PART_W-1:0] feed = part_feed[a*PART_W+:PART_W];
+      pick_ready[a] = take_ready[a] && !disp_reg[a] && !slot_reg[a];
+      take[a] = pick_valid[a] && pick_ready[a];
+      answer[a] = disp_reg[a] && answer_go[a];
+      park[a] = disp_band_reg[a] != group_band(part_pick, a);
+      disp_valid[a] = answer[a];
+      disp_status[a*`RDS_DISP_W+:`RDS_DISP_W] = park[a] ? `RDS_DISP_PARKED : `RDS_DISP_DISPATCHED;
+      disp_band[a*2+:2] = disp_band_reg[a];
+      leads[a] = group_leader(feed, a) == 2'(a);
+      fits[a] = leads[a] && (slot_band_reg[a] == group_band(feed, a));
+      start[a] = slot_reg[a] && !slot_squash_reg[a] && fits[a] && !run_reg[a] && start_go[a];
+      cut[a] = slot_reg[a] && slot_squash_reg[a] && !leave_reg[ARRAYS+a];
+      finish[a] = run_reg[a] && !leave_reg[a] &&
+          (end_go[a] || run_squash_reg[a] || (run_age_reg[a] >= AGE_W'(PASS_CYCLES - 1)));
+      waiting[a] = slot_reg[a] && !slot_squash_reg[a] && fits[a];
+      start_valid[a] = start_reg[a];
+      start_queue[a*QW+:QW] = start_queue_reg[a];
+      start_seq[a*IDX_W+:IDX_W] = start_seq_reg[a];
+    end
+
+    // A group's arrays stay busy while its job runs
+    array_idle = {ARRAYS{1'b1}};
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (run_reg[a]) array_idle = array_idle & ~run_arrays_reg[a];
+    end
+
+    // One job leaves through the done port each cycle, ended passes first
+    serve = '0;
+    done_valid = 1'b0;
+    done_queue = '0;
+    done_seq = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (leave_reg[s]) begin
+        serve = SOURCES'(1) << s;
+        done_valid = 1'b1;
+        done_queue = leave_queue_reg[s];
+        done_seq = leave_seq_reg[s];
+      end
+    end
+  end
+
+  // Descriptors carry a legal band width, as an illegal one traps
+  always_comb begin
+    if (started && rst_n && (pick_valid != '0)) assume (pick_desc[`RDS_DESC_BAND] != 2'd3);
+  end
+
+  // Every pass ends in time, also when the done port is busy
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (started && rst_n && run_reg[a]) assume (run_age_reg[a] < AGE_W'(PASS_CYCLES));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      disp_reg  <= '0;
+      slot_reg  <= '0;
+      run_reg   <= '0;
+      leave_reg <= '0;
+      start_reg <= '0;
+    end else begin
+      leave_reg <= leave_reg & ~serve;
+      start_reg <= start;
+      for (int a = 0; a < ARRAYS; a++) begin
+        automatic logic [PART_W-1:0] feed = part_feed[a*PART_W+:PART_W];
+
+        // Take an offered job
+        if (take[a]) begin
+          disp_reg[a] <= 1'b1;
+          disp_queue_reg[a] <= pick_ctx[`RDS_CTX_QUEUE];
+          disp_seq_reg[a] <= pick_ctx[`RDS_CTX_SEQ];
+          disp_band_reg[a] <= pick_desc[`RDS_DESC_BAND];
+        end
+
+        // Answer its dispatch, into the slot or back to its queue
+        if (answer[a]) begin
+          disp_reg[a] <= 1'b0;
+          if (!park[a]) begin
+            slot_reg[a] <= 1'b1;
+            slot_queue_reg[a] <= disp_queue_reg[a];
+            slot_seq_reg[a] <= disp_seq_reg[a];
+            slot_band_reg[a] <= disp_band_reg[a];
+          end
+        end
+        slot_squash_reg[a] <= slot_reg[a] && covers(slot_queue_reg[a], slot_seq_reg[a]);
+
+        // Start the slot's job, or drop it once squashed
+        if (start[a]) begin
+          slot_reg[a] <= 1'b0;
+          run_reg[a] <= 1'b1;
+          run_queue_reg[a] <= slot_queue_reg[a];
+          run_seq_reg[a] <= slot_seq_reg[a];
+          run_arrays_reg[a] <= group_arrays(feed, a);
+          run_age_reg[a] <= '0;
+          start_queue_reg[a] <= slot_queue_reg[a];
+          start_seq_reg[a] <= slot_seq_reg[a];
+        end else if (cut[a]) begin
+          slot_reg[a] <= 1'b0;
+          leave_reg[ARRAYS+a] <= 1'b1;
+          leave_queue_reg[ARRAYS+a] <= slot_queue_reg[a];
+          leave_seq_reg[ARRAYS+a] <= slot_seq_reg[a];
+        end
+
+        // Run the pass and walk, aborted by a squash
+        if (run_reg[a]) run_age_reg[a] <= run_age_reg[a] + AGE_W'(1);
+        run_squash_reg[a] <= run_reg[a] && !finish[a] && covers(run_queue_reg[a], run_seq_reg[a]);
+        if (finish[a]) begin
+          run_reg[a] <= 1'b0;
+          leave_reg[a] <= 1'b1;
+          leave_queue_reg[a] <= run_queue_reg[a];
+          leave_seq_reg[a] <= run_seq_reg[a];
+        end
+      end
+    end
+  end
+
+  // One job chosen freely at the start and then held
+  logic [QW-1:0] watched_queue;
+  logic [IDX_W-1:0] watched_seq;
+
+  always_ff @(posedge clk) begin
+    watched_queue <= watched_queue;
+    watched_seq   <= watched_seq;
+  end
+
+  function automatic logic is_watched(input logic [QW-1:0] queue, input logic [IDX_W-1:0] seq);
+    return (queue == watched_queue) && (seq == watched_seq);
+  endfunction
+
+  function automatic logic [2:0] count(input logic [ARRAYS-1:0] bits);
+    logic [2:0] total;
+    total = 3'd0;
+    for (int a = 0; a < ARRAYS; a++) total = total + 3'(bits[a]);
+    return total;
+  endfunction
+
+  // Copies of the watched job held by the leaders, from the offer taken to
+  // the done port or the answer that parks it
+  logic [3:0] copies;
+  logic [ARRAYS-1:0] watched_take;
+  logic [ARRAYS-1:0] watched_park;
+  logic watched_done;
+  logic watched_start;
+
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      watched_take[a] = take[a] && is_watched(pick_ctx[`RDS_CTX_QUEUE], pick_ctx[`RDS_CTX_SEQ]);
+      watched_park[a] = answer[a] && park[a] && is_watched(disp_queue_reg[a], disp_seq_reg[a]);
+    end
+    watched_done  = done_valid && is_watched(done_queue, done_seq);
+    watched_start = 1'b0;
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (start[a] && is_watched(slot_queue_reg[a], slot_seq_reg[a])) watched_start = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copies <= '0;
+    end else begin
+      copies <= copies + 4'(count(watched_take)) - 4'(count(watched_park)) - 4'(watched_done);
+    end
+  end
+
+  // Each copy that leaves unfinished was squashed, and the job is picked again
+  // Starts are counted per pick: a start after the last squash of the job
+  // ends its chance of being picked again.
+  logic squash_since_take;
+  logic started_since_take;
+  logic back_due;
+
+  wire watched_covered = covers(watched_queue, watched_seq);
+
+  // Offer of a job of the watched queue that no squash covers
+  logic [ARRAYS-1:0] queue_take;
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      queue_take[a] = take[a] && (pick_ctx[`RDS_CTX_QUEUE] == watched_queue) &&
+          !covers(pick_ctx[`RDS_CTX_QUEUE], pick_ctx[`RDS_CTX_SEQ]);
+    end
+  end
+  wire [IDX_W-1:0] next_gap = watched_seq - pick_ctx[`RDS_CTX_SEQ];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      squash_since_take <= 1'b0;
+      started_since_take <= 1'b0;
+      back_due <= 1'b0;
+    end else begin
+      if (|watched_take) begin
+        squash_since_take  <= 1'b0;
+        started_since_take <= 1'b0;
+      end else begin
+        if (watched_covered) squash_since_take <= 1'b1;
+        if (watched_start) started_since_take <= 1'b1;
+      end
+      if ((|watched_park) || watched_covered) back_due <= 1'b1;
+      else if (queue_take != '0) back_due <= 1'b0;
+    end
+  end
+
+  // Cycles with a partition change pending
+  logic [AGE_W:0] pending_cycles;
+  logic pending_past;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending) pending_cycles <= '0;
+    else if (pending_cycles != '1) pending_cycles <= pending_cycles + 1'b1;
+    pending_past <= rst_n && pending;
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      // No job is duplicated: a job is offered only when no leader holds it
+      if (|watched_take) assert (copies == 4'd0);
+      assert (count(watched_take) <= 3'd1);
+
+      // A job that started is not offered again unless a squash covered it
+      // since
+      if (|watched_take) assert (!started_since_take || squash_since_take);
+
+      // No job is lost: after a squash or a park of the job, the next offer
+      // of its queue is at or before it
+      if (back_due && (queue_take != '0)) assert (!next_gap[IDX_W-1]);
+
+      // The drain ends in time
+      assert (pending_cycles <= (AGE_W + 1)'(PASS_CYCLES + DRAIN_SLACK));
+    end
+  end
+
+  // Cases the properties guard
+  always_comb begin
+    if (started && rst_n) begin
+      cover (pending && watched_covered && (copies != 4'd0));
+      cover (pending && (array_idle != {ARRAYS{1'b1}}));
+      cover (pending_past && !pending);
+    end
+  end
+
+endmodule
