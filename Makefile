@@ -92,7 +92,7 @@ model:
 
 # Mutant runs only need the kill, so their tests run in the simulator alone
 mutants:
-	@TEST_ENGINE=simulator dv/mutants/run.sh --enabled dv/mutants/enabled.list
+	@TEST_ENGINE=simulator dv/mutants/run.sh --enabled dv/mutants/enabled.list --build $(BUILD_DIR)/mutants
 
 versions:
 	@$(TOOL_VERSIONS) && verilator --version && slang --version | head -n 1 && sby --version && yosys -V

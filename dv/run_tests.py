@@ -233,11 +233,24 @@ def shared_dpi(test, bench, log, settings):
     return bench.dpi
 
 
+# C++ optimization of a Verilator model: OPT_FAST for the evaluation code, OPT_SLOW for the
+# constructors and initial blocks, OPT_GLOBAL for Verilator's own runtime files
+VERILATOR_OPT = (("OPT_FAST", "-O1"), ("OPT_SLOW", "-O0"), ("OPT_GLOBAL", "-O1"))
+
+
+def verilator_make_flags():
+    """The make variables of the model's C++ build; VERILATOR_OPT_FAST and the like override them."""
+    flags = []
+    for name, default in VERILATOR_OPT:
+        flags += ["-MAKEFLAGS", f"{name}={os.environ.get('VERILATOR_' + name, default)}"]
+    return flags
+
+
 def verilator_build_command(test, bench, link_inputs, coverage):
     model_dir = os.path.join(bench.folder, "verilator")
     list_file = test.file_list
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O2",
+               "--x-assign", "unique", "--x-initial", "unique", *verilator_make_flags(),
                "-j", os.environ.get("VERILATOR_BUILD_JOBS", str(os.cpu_count() or 2)),
                "--Mdir", model_dir, "--top-module", test.options["top"]]
     if coverage:
@@ -437,6 +450,18 @@ def log_tail(path, count):
     return "\n".join("      " + line for line in lines)
 
 
+def default_jobs():
+    """One worker a CPU, fewer where free memory would not hold a top-level simulation each."""
+    cpus = os.cpu_count() or 1
+    try:
+        with open("/proc/meminfo") as meminfo:
+            fields = dict(line.split(":", 1) for line in meminfo)
+        free_gb = int(fields["MemAvailable"].split()[0]) / (1024 * 1024)
+    except (OSError, KeyError, ValueError):
+        return cpus
+    return max(1, min(cpus, int(free_gb / 1.5)))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests/tests.list")
@@ -444,7 +469,8 @@ def main():
     parser.add_argument("--kinds", default="sim,c", help="comma-separated kinds to run")
     parser.add_argument("--only", nargs="*", default=[], help="names of tests to run")
     parser.add_argument("--build", default="build/tests")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=default_jobs(),
+                        help="workers; by default one a CPU, but no more than one a 1.5 GB of free memory")
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds a test")
     parser.add_argument("--build-timeout", type=float, default=1800,
                         help="wall-clock seconds for the Verilator build of one testbench")

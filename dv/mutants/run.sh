@@ -10,20 +10,34 @@ known_survivors=$here/known_survivors.list
 enabled=""
 jobs=$(nproc)
 timeout=900
+work_root=$root/build/mutants
 ids=()
+
+usage() {
+  cat << 'END'
+usage: run.sh [--enabled FILE] [--jobs N] [--timeout SECONDS] [--build DIR] [ID ...]
+  --enabled FILE     run the rows whose unit FILE lists
+  --jobs N           mutants run at once (default: all cores)
+  --timeout SECONDS  wall-clock limit of each test (default 900)
+  --build DIR        folder of the copies and verdicts (default build/mutants)
+  ID ...             run only these rows
+Tests run in the simulator alone unless TEST_ENGINE names another engine.
+END
+}
 
 while [[ $# -gt 0 ]]; do
   case $1 in
     --enabled) enabled=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout=$2; shift 2 ;;
+    --build) work_root=$(mkdir -p "$2" && cd "$2" && pwd); shift 2 ;;
     --one) one=$2; shift 2 ;;
-    -*) echo "usage: run.sh [--enabled FILE] [--jobs N] [--timeout SECONDS] [ID ...]" >&2; exit 2 ;;
+    -h|--help) usage; exit 0 ;;
+    -*) usage >&2; exit 2 ;;
     *) ids+=("$1"); shift ;;
   esac
 done
 cd "$root"
-work_root=$root/build/mutants
 
 # Run one mutant and write its verdict
 run_one() {
@@ -59,8 +73,15 @@ run_one() {
     echo "FAIL  mutant-$id  (no catching test named)"
     return
   fi
+  # Take a known survivor's own wall-clock limit, for a row that hangs its simulation
+  local limit=$timeout listed=""
+  [[ -f $known_survivors ]] && listed=$(grep -E "^$id[[:space:]]" "$known_survivors")
+  if [[ $listed =~ timeout=([0-9]+) ]]; then
+    limit=${BASH_REMATCH[1]}
+  fi
   (cd "$work" && python3 dv/run_tests.py --only "$test_name" --kinds sim,c,formal --known /dev/null \
-    --jobs 1 --timeout "$timeout" --build "$work/build/tests" --results "$work/results.tsv") \
+    --engine "${TEST_ENGINE:-simulator}" --jobs 1 --timeout "$limit" --build "$work/build/tests" \
+    --results "$work/results.tsv") \
     > "$work/mutant.log" 2>&1
   local verdict
   verdict=$(awk -F '\t' '{ print $2 }' "$work/results.tsv" 2> /dev/null)
@@ -75,7 +96,13 @@ run_one() {
       else
         echo "survived" > "$verdict_file"; echo "FAIL  mutant-$id  (survived $test_name, $unit $class, $file:$target)"
       fi ;;
-    timeout) echo "timeout" > "$verdict_file"; echo "FAIL  mutant-$id  ($test_name ran out of time)" ;;
+    timeout)
+      if [[ -n $listed ]]; then
+        echo "known" > "$verdict_file"
+        echo "XFAIL mutant-$id  ($test_name ran out of time after $limit s, known issue: no check can fire)"
+      else
+        echo "timeout" > "$verdict_file"; echo "FAIL  mutant-$id  ($test_name ran out of time)"
+      fi ;;
     *) echo "nobuild" > "$verdict_file"; echo "FAIL  mutant-$id  (does not build, log $work/mutant.log)" ;;
   esac
 }
@@ -105,7 +132,8 @@ mkdir -p "$work_root"
 
 # Run them
 if [[ ${#rows[@]} -gt 0 ]]; then
-  printf '%s\n' "${rows[@]}" | xargs -P "$jobs" -I '{}' "$here/run.sh" --timeout "$timeout" --one '{}'
+  printf '%s\n' "${rows[@]}" | xargs -P "$jobs" -I '{}' "$here/run.sh" --timeout "$timeout" --build "$work_root" \
+    --one '{}'
 fi
 
 # Sum up

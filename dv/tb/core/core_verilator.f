@@ -4,3 +4,6 @@
 --output-groups 0
 // Split long functions, so that no one C++ function holds every register update
 --output-split-cfuncs 2000
+// Skip the gate optimizer, as the top-level testbench does. The core's
+// Verilator step takes about as long either way.
+-fno-gate

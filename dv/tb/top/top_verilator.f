@@ -4,3 +4,6 @@
 --output-groups 0
 // Split long functions, so that no one C++ function holds every register update
 --output-split-cfuncs 2000
+// Skip the gate optimizer, which took most of the Verilator step on the flat
+// array. The C++ comes out about as large without it.
+-fno-gate
