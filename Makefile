@@ -35,8 +35,14 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
 
 .PHONY: ci lint test elab synth model formal coverage mutants util clean versions
 
+# The proofs run beside the tests, and their lines follow the tests' lines
 ci:
-	@status=0; for target in lint test elab mutants; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+	@mkdir -p $(BUILD_DIR); status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal=$$!; \
+	$(MAKE) --no-print-directory test || status=1; \
+	wait $$formal || status=1; cat $(BUILD_DIR)/ci_formal.log; \
+	for target in elab mutants; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 lint:
 	@mkdir -p $(BUILD_DIR)/checks; status=0; \

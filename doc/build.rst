@@ -9,26 +9,27 @@ step, and their versions, are listed in tools/README.rst.
 Targets
 -------
 
-================  ============================================================================
-Target            What it does
-================  ============================================================================
-``make ci``       ``lint``, ``test``, ``elab`` and ``mutants``, as continuous integration runs them
-``make lint``     Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``
-``make test``     every ``sim`` and ``c`` test of the test list
-``make elab``     the synthesis design check on every top: no latch, combinational loop,
-                  undriven or multiply driven net
-``make synth``    synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
-                  slack, cell count and worst paths
-``make model``    builds the C reference model
-``make formal``   every ``formal`` test of the test list
-``make coverage`` the ``sim`` tests in Verilator with line, branch and user coverage, merged,
-                  at least 90% of RTL lines and branches
-``make mutants``  the mutants of the units in ``dv/mutants/enabled.list``
-``make versions`` prints the version of every tool
-``make clean``    removes ``build/``
-================  ============================================================================
+==================  ============================================================================
+Target              What it does
+==================  ============================================================================
+``make ci``         ``lint``, ``test`` and ``formal`` (side by side), ``elab`` and ``mutants``,
+                    as continuous integration runs them
+``make lint``       Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``
+``make test``       every ``sim`` and ``c`` test of the test list
+``make elab``       the synthesis design check on every top: no latch, combinational loop,
+                    undriven or multiply driven net
+``make synth``      synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
+                    slack, cell count and worst paths
+``make model``      builds the C reference model
+``make formal``     every ``formal`` test of the test list
+``make coverage``   the ``sim`` tests in Verilator with line, branch and user coverage, merged,
+                    at least 90% of RTL lines and branches
+``make mutants``    the mutants of the units in ``dv/mutants/enabled.list``
+``make versions``   prints the version of every tool
+``make clean``      removes ``build/``
+==================  ============================================================================
 
-``make ci`` runs all four of its targets even when one fails, so that you see every failure at
+``make ci`` runs all five of its targets even when one fails, so that you see every failure at
 once. ``JOBS`` sets how many tests run at a time (all cores by default). ``RTL_DIR`` points the
 lint and design check at another folder, which you can use to try the flow on a scratch design.
 
@@ -71,6 +72,11 @@ folder ``build/tests/NAME`` with its log. A failing test prints the end of its l
 wall-clock limit is 900 s, and a test that reaches it fails. The run ends with the line
 ``N passed, N failed``.
 
+A test that also runs in Verilator uses one model built for its testbench, with a limit of 1,800 s
+(``--build-timeout``). The model's C++ is compiled at the optimization levels that the Simulators
+section of the Verification guide gives. ``VERILATOR_OPT_FAST``, ``VERILATOR_OPT_SLOW`` and
+``VERILATOR_OPT_GLOBAL`` in the environment override them, for example ``VERILATOR_OPT_FAST=-O2``.
+
 A test that fails for a known reason is listed in ``dv/tests/known_issues.list`` with that reason.
 It still runs and is reported as ``XFAIL``, but it does not fail the suite. A listed test that
 passes is reported as ``XPASS``, and you should then take it off the list.
@@ -109,9 +115,16 @@ stuck at one, or a term of a sum dropped. Rows are only ever added. Commit the t
 first run.
 
 ``dv/mutants/run.sh`` copies the tree to ``build/mutants/ID``, applies the fault there and runs the
-named test on the copy. The test failing, its watchdog included, kills the mutant. A copy that does
-not build, and a test that runs out of wall-clock time, count as failures of the mutant run, not as
-kills. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enabled.list``. A
+named test on the copy, in the simulator alone. ``--build DIR`` puts the copies in another folder, and
+IDs after the options run only those rows, for example::
+
+    dv/mutants/run.sh --build build/mine m028 m039
+
+The test failing, its watchdog included, kills the mutant. A copy that does not build, and a test
+that runs out of wall-clock time, count as failures of the mutant run, not as kills. A row stays in
+the table when its line moves, and run.sh finds the line again by its text. A row leaves only when
+its line is gone or its copy does not build, and ``dv/mutants/notes.rst`` records every such
+change. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enabled.list``. A
 survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
 and reason. A survivor that still needs a catching test is listed in
 ``dv/mutants/known_survivors.list``. It is reported as ``XFAIL``, does not fail the run, and

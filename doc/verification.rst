@@ -82,6 +82,14 @@ Levels
        in 2x128 and 1x256), ``top_trap_latency`` (cycles from each cause's
        fault point to the trap record's last beat) and ``top_flush`` (start
        of the next job after an early termination).
+   * - Reconfiguration
+     - ``top_reconf_zero_loss`` (idle cycles of every unaffected array across
+       a partition change, which must be none), ``top_reconf_return`` (cycles
+       from the end of the drain to the new group's first anti-diagonal,
+       limit 64), ``top_reconf_stress`` and ``top_reconf_stress_second``
+       (random partition changes, steering changes, publishes and traps
+       while 16 queues run score-only and traceback jobs, every record
+       against the model) and ``top_reconf_corners``.
 
 Directed cases
 --------------
@@ -126,6 +134,10 @@ The corner cases of the requirements run in these tests.
      - top_width_park
    * - a squash of a younger job while the older job streams
      - top_squash_older_job
+   * - a partition change while a queue on an affected array is halted by
+       a trap, a change requested while another is pending, a steering
+       write that replaces a pending one, and a write of the code in force
+     - top_reconf_corners
 
 Simulators
 ----------
@@ -141,10 +153,20 @@ file list, top and set of C sources. It starts these builds at the beginning
 of the run, beside the simulator tests, and every test of the testbench then
 runs the same binary with its own plusargs in its own folder. Options that
 only the Verilator build takes go in ``LIST_verilator.f`` beside the
-testbench's file list. The core and top-level testbenches give
-``--output-groups 0`` there, so that each C++ file compiles by itself, and
-``--output-split-cfuncs 2000``, so that no C++ function grows past 2,000
-statements.
+testbench's file list. The core and top-level testbenches give three there:
+
+- ``--output-groups 0``, so that each C++ file compiles by itself
+- ``--output-split-cfuncs 2000``, so that no C++ function grows past 2,000
+  statements
+- ``-fno-gate``, which skips Verilator's gate optimizer
+
+The runner compiles the evaluation code of every model at ``-O1`` and its
+constructors and initial code at ``-O0``, through the make variables
+``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` (``-O1``) of Verilator's build.
+``VERILATOR_OPT_FAST``, ``VERILATOR_OPT_SLOW`` and ``VERILATOR_OPT_GLOBAL`` in
+the environment override them. Verilator and the C++ compiles both run on as
+many jobs as the machine has cores. The models of ``make test`` are built
+without coverage and without ``--trace``.
 
 These tests run in both engines:
 
@@ -168,56 +190,119 @@ These tests run in both engines:
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below were measured on the 8-core machine with both builds
-running at once while other jobs kept its load average between 10 and 25. The
-CPU time of a build adds up every process of it. Each run time is the
-wall-clock time of one test.
+The figures below come from runs of the six tests above in Verilator alone,
+each building the core and top-level models at once on the 8-core machine
+while other jobs loaded it. The options before this change (all C++ at
+``-O2``, gate optimizer on) ran at a load average between 10 and 25. The
+options above ran on the RTL of the last commit, which has the same sources,
+at a load average between 7 and 45. The CPU time of a build adds up
+every process of it, and each run time is the wall-clock time of one test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 20 17 17
+   :widths: 18 18 41 23
 
    * - Testbench
+     - Options
      - Verilator build
-     - Test
-     - Simulator run
-     - Verilator run
+     - Verilator runs
    * - Alignment core
-     - 574 s, of which 70 s in Verilator itself, 1,076 s of CPU, 71 MB of
-       C++
-     - ``core_random_64``
-     - 15.5 s
-     - 3.9 s
+     - before
+     - 574 s, of which 70 s in Verilator itself, 1,076 s of CPU
+     - ``core_random_64`` 3.9 s, ``core_directed`` 2.7 s,
+       ``core_random_init`` 1.5 s
    * -
-     -
-     - ``core_directed``
-     - 14.9 s
-     - 2.7 s
-   * -
-     -
-     - ``core_random_init``
-     - 12.4 s
-     - 1.5 s
+     - now
+     - 540 s, of which 72 s in Verilator itself, 750 s of CPU
+     - 4.5 s, 3.1 s, 1.8 s
    * - Top level
-     - 1,073 s, of which 343 s in Verilator itself, 2,401 s of CPU, 113 MB
-       of C++
-     - ``top_one_queue``
-     - 40.2 s
-     - 7.2 s
+     - before
+     - 1,073 s, of which 343 s in Verilator itself, 2,401 s of CPU
+     - ``top_one_queue`` 7.2 s, ``top_random_16q`` 10.6 s,
+       ``top_random_init`` 7.0 s
    * -
-     -
-     - ``top_random_16q``
-     - 64.1 s
-     - 10.6 s
-   * -
-     -
-     - ``top_random_init``
-     - 45.1 s
-     - 7.0 s
+     - now
+     - 1,015 s, of which 99 s in Verilator itself, 1,277 s of CPU
+     - 11.6 s, 20.0 s, 11.6 s
 
-The top-level build alone takes longer than the ten minutes that continuous
-integration aims at. Its Verilator step (343 s) runs mostly on one thread, and
-the whole build needs 2,401 s of CPU.
+The top-level build still takes longer than the ten minutes that continuous
+integration aims at: 1,015 s in the best run here. It needs 47% less CPU than
+before, and its Verilator step takes 99 s instead of 343 s. On the loaded
+machine, though, its eight C++ jobs got little more than one core between
+them, so the compile took 903 s for about 1,170 s of CPU. The core build needs
+30% less CPU, but its wall-clock time hardly moved, because its three largest
+test files (1.4 to 1.6 MB of C++ each) finished last.
+
+The new models run a little slower. The old and new models of each testbench
+ran their three tests one after the other at the same load, and the new
+top-level model took 13% to 23% more CPU time (``top_random_16q`` 19.3 s
+against 16.0 s). The new core model took about the same for
+``core_random_64`` and ``core_directed``, and 2.4 s against 1.6 s for
+``core_random_init``. The build saves far more.
+
+Most of the top-level Verilator step went to its gate optimizer. In the stage
+times of one run with ``--stats`` and ``-fno-dfg`` it took 4,017 s of the
+step's 4,439 s of wall-clock time, on a machine loaded far past its cores.
+Without it the step took 104 s of CPU instead of 321 s, the C++ came out at
+111 MB as before, and the six tests still passed. The core's step did not
+change (72 s against 70 s).
+
+What was tried
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 63 15
+
+   * - Change
+     - Measured
+     - Used
+   * - C++ level of the evaluation code
+     - Before this change every file was compiled at ``-O2``, because the
+       runner's ``-CFLAGS -O2`` came after Verilator's own levels. Eight
+       files of the top-level model (6% of its C++) took 170 s of CPU at
+       ``-O2``. With the set-up files at ``-O0`` they took 129 s at ``-Os``
+       (Verilator's default) and 79 s at ``-O1``, and all at ``-O0`` 28 s.
+       The test coroutines of the testbench cost the most. One of them took
+       63 s at ``-O2``, 25 s at ``-O1`` and 8 s at ``-O0``.
+     - ``-O1``
+   * - ``-O0`` for every file
+     - The whole C++ of the top-level model took 556 s of CPU, against
+       about 1,170 s at ``-O1``, and that of the core 341 s against about
+       680 s. The
+       core tests then ran about three times as long as at ``-O2``
+       (``core_random_64`` 20.8 s of CPU against 7.2 s), where ``-O1`` ran
+       them as fast as ``-O2`` (6.8 s). ``make coverage`` runs every ``sim``
+       test in Verilator, the long ones included, so the slower model was
+       not taken.
+     - no
+   * - ``-fno-gate``
+     - See above.
+     - yes
+   * - ``--gate-stmts 20``
+     - The Verilator step of the top level had used 396 s of CPU without
+       finishing when it was stopped.
+     - no
+   * - ``-fno-dfg``
+     - The Verilator step of the top level took 273 s of CPU, and the gate
+       optimizer still took 4,017 of its 4,439 s.
+     - no
+   * - ``-j``
+     - The runner already passes ``-j`` with the number of cores, which sets
+       both ``--build-jobs`` and ``--verilate-jobs``. The Verilator step
+       still ran on one thread for most of its time.
+     - unchanged
+   * - ``--x-assign fast``, ``--x-initial fast``
+     - Not tried. The random-start tests run the same binary as the other
+       tests of their testbench, and they need random initial values and
+       random RAM words from the X assignments of the macro models.
+     - no
+   * - ``--trace``, coverage
+     - Neither is on in ``make test``. Only ``make coverage`` adds coverage.
+     - off
+   * - hierarchical verilation
+     - See below.
+     - no
 
 The model is flat. Before the changes described next, the core build had not
 finished after 600 s at a load average near 130.
@@ -290,14 +375,28 @@ Proofs
    * - ``param_set_proof``, ``param_set_bmc``
      - no row of a parameter set is written while its count is nonzero
      - PDR (unbounded), and BMC to depth 48
-   * - ``completion_order``
-     - completions of each queue become visible in sequence order
-     - k-induction at depth 4 (unbounded)
+   * - ``completion_order``, ``completion_order_bmc``,
+       ``completion_order_cover``
+     - completions of one queue become visible in sequence order, and a
+       record passes CPL_PROD only after an OKAY completion that no squash
+       has covered since, with trap commits, job starts and squash-backs
+       free
+     - one queue and the trap unit at full size, k-induction at depth 4
+       (unbounded), BMC to depth 24, and covers to depth 16
    * - ``trap_point_proof``, ``trap_point_cover``
      - the result writer takes no record header or completion record of a
-       job once it has seen the job's squash, and no header of a job after
-       an error response to one of its writes
+       job once it has seen the job's squash, no header of a job after an
+       error response to one of its writes, and loads no completion record
+       whose squash it has seen since it took the completion
      - k-induction at depth 1 (unbounded), and covers of every guarded case
+   * - ``reconf_dispatch_bmc``, ``reconf_dispatch_cover``
+     - across partition changes, no job is offered to a group leader while
+       a leader holds it, a started job is offered again only after a squash
+       has covered it, a squashed or parked job is picked again, and PENDING
+       stays set for at most 16 cycles when every forward pass and walk ends
+       within 8
+     - the queue manager at full size from reset with a model of the group
+       leaders, BMC to depth 24 (bounded), and covers to depth 24
 
 The lane proof takes the neighbour lanes as inputs, so it needs the two
 cross-lane conditions of the chapter's argument as assumptions. With fully
@@ -314,25 +413,72 @@ cycle after an error response to one of that job's writes until the job's
 completion has left it. The writer judges each header and completion one
 cycle ahead, so the proof counts a squash from the cycle after it shows. A
 failed completion record squashes the later jobs of its queue in the writer
-itself for that cycle, before the queue manager's squash arrives.
+itself for that cycle, before the queue manager's squash arrives. A
+completion record that was taken before its squash showed is judged again in
+every cycle until its address is loaded. When the squash shows first, the
+record is dropped unwritten and its job leaves through the done port as a
+squashed job, which releases its parameter set. The proof checks that the
+drop happens only then and reports that job in the next cycle.
 
-The proof does not cover a completion record that was taken before its
-squash showed. Such a record is still written, because the record path does
-not test the squash again before it loads the address. This can happen to
-the trap record of a younger job that is taken shortly before the completion
-record of an older job of the same queue fails. The record lands in the
-younger job's own slot, past CPL_PROD, and the queue manager does not make it
-visible.
+The completion order proof runs on one ``rds_qmgr_queue`` and the trap unit
+``rds_trap``, which halts the queue. The dispatch faults, trap commits, job
+starts, squash-backs, completions and register writes are free inputs in
+every cycle. These ports have a valid and no ready, so the interface gives
+them no handshake, and the proof holds for every order in which the rest of
+the block can present them. Its covers reach a squash of the watched record
+by a trap, by a failed record and by a squash-back, each alone, and the record
+made visible again after each.
+
+The dispatch proof runs on ``rds_qmgr``, which holds the partition change
+controller ``rds_reconf``, the queues and the pick unit. A model of the four
+group leaders stands in for the feeders, cores and traceback engines. It takes
+one offered job at a time, parks a job whose width differs from its group in
+the partition that picks, holds one dispatched job and runs one job at a time
+on the partition in force for its array. A squash stops a job in the slot
+from starting from the next cycle on and aborts a running job, as the feeder
+does. Register writes are limited to CTRL, PARTITION and the rings and enables
+of queues 0 and 1. Traps are left out, so the trap unit's halts stay low, no
+read returns an error and every descriptor has a legal band width. The proof
+reads one internal signal, PENDING, from the controller's ports. The drain
+bound depends on the model's pass length, so the proof gives the margin above
+it (8 cycles) and not a figure for real passes. The controller's own share of
+it, PENDING clearing three cycles after the drain is seen twice, is the
+assertion ``a_drain_switch`` in its checker.
+
+The dispatch proof is bounded, and its depth of 24 cycles from reset is short
+of what the change needs in full. Its covers reach a squash-back of a job
+that a leader holds in 16 cycles and a drain with a pass still running in 18.
+A new offer of that job after its squash-back needs a second descriptor
+fetch, and a cover run to depth 40 had not reached one after 26 cycles when
+it was stopped. Within the depth, the properties are therefore checked up to
+the squash-back and not through the new pick. A drain with a pass running
+starts no earlier than cycle 18, so the run checks at most its first six
+cycles, and the 16-cycle drain bound is stated by the proof but not yet
+established by it.
 
 Each proved property is also a concurrent assertion in the bound checker of
-its unit, where the simulator and Verilator run it.
+its unit, where the simulator and Verilator run it, except the three dispatch
+properties. They need the offers, starts and squashes of every group, which
+no single unit's checker sees, so the simulator does not check them yet.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs: one-line faults
-drawn once with ``shuf`` across the RTL files, half in control logic, each
-with the test that must catch it. ``dv/mutants/run.sh`` applies each to a copy
-of the tree and runs its test. A build error or a wall-clock time-out is not a
-kill; the testbench's cycle watchdog is. The mutants of a unit run in
-``make mutants`` once the unit's own tests pass (``dv/mutants/enabled.list``).
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs, half in control
+logic and half in the datapath. Each is a one-line fault drawn with ``shuf``
+across the RTL files, with the test that must catch it. ``dv/mutants/run.sh``
+applies each to a copy of the tree and runs its test in the simulator. A
+failing test kills the mutant, and so does the testbench's cycle watchdog. A
+copy that does not build, or a test that runs out of wall-clock time, is no
+kill. A row stays in the table when its line moves. The mutants of a unit run
+in ``make mutants`` once the unit's own tests pass
+(``dv/mutants/enabled.list``).
+
+Survivors that cannot change the block's behaviour are proved equivalent
+with eqy (``formal/mutants/``), and m012 is waived with a written reason. The
+mutant notes (``dv/mutants/notes.rst``) give the argument for each.
+
+m039, a drain search loop of the read DMA that counts down instead of up, has
+no catching test. Each evaluation of its loop runs through about 2^31 values,
+so simulated time all but stops before any check or watchdog can fire, and
+``make mutants`` reports the row as a time-out.
