@@ -129,6 +129,7 @@ module rds_qmgr (
   wire [ARRAYS-1:0] pick_enable;
 
   wire [QUEUES-1:0] eligible;
+  wire [QUEUES-1:0] fits;
   wire [QUEUES*2-1:0] queue_leader;
   wire [QUEUES*IDX_W-1:0] fetch_index;
   wire [QUEUES*IDX_W-1:0] fetch_seq;
@@ -306,6 +307,7 @@ module rds_qmgr (
           .trap_pos_i      (trap_pos_i[q*DATA_W+:DATA_W]),
           .trap_score_i    (trap_score_i[q*DATA_W+:DATA_W]),
           .eligible_o      (eligible[q]),
+          .fits_o          (fits[q]),
           .leader_o        (queue_leader[q*2+:2]),
           .fetch_index_o   (fetch_index[q*IDX_W+:IDX_W]),
           .fetch_seq_o     (fetch_seq[q*IDX_W+:IDX_W]),
@@ -333,6 +335,7 @@ module rds_qmgr (
       .pick_enable_i (pick_enable),
       .leader_mask_i (leader_mask),
       .eligible_i    (eligible),
+      .fits_i        (fits),
       .queue_leader_i(queue_leader),
       .fetch_index_i (fetch_index),
       .fetch_seq_i   (fetch_seq),

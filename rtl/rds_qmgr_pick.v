@@ -8,6 +8,7 @@ module rds_qmgr_pick (
     input  wire [             `RDS_NUM_ARRAYS-1:0] pick_enable_i,
     input  wire [             `RDS_NUM_ARRAYS-1:0] leader_mask_i,
     input  wire [             `RDS_NUM_QUEUES-1:0] eligible_i,
+    input  wire [             `RDS_NUM_QUEUES-1:0] fits_i,
     input  wire [           `RDS_NUM_QUEUES*2-1:0] queue_leader_i,
     input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] fetch_index_i,
     input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] fetch_seq_i,
@@ -358,5 +359,7 @@ module rds_qmgr_pick (
     job_context[`RDS_CTX_CAUSE] = err_reg ? `RDS_CAUSE_AXI_READ : `RDS_CAUSE_NONE;
   end
   assign pick_ctx_o = job_context;
+
+  wire unused_fits = ^fits_i;
 
 endmodule

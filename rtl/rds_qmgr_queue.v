@@ -38,6 +38,7 @@ module rds_qmgr_queue #(
     input  wire [ `RDS_AXIL_DATA_W-1:0] trap_pos_i,
     input  wire [ `RDS_AXIL_DATA_W-1:0] trap_score_i,
     output wire                         eligible_o,
+    output wire                         fits_o,
     output wire [                  1:0] leader_o,
     output wire [       `RDS_IDX_W-1:0] fetch_index_o,
     output wire [       `RDS_IDX_W-1:0] fetch_seq_o,
@@ -116,6 +117,9 @@ module rds_qmgr_queue #(
   reg [IDX_W-1:0] early_seq_next;
   reg [FLIGHT_W-1:0] flight_reg;
   reg [FLIGHT_W-1:0] flight_next;
+  reg fits_reg;
+  reg fits_next;
+  reg [`RDS_PART_W-1:0] part_seen_reg;
 
   // Next job to start, and a squash-back of the jobs from there on
   reg [IDX_W-1:0] start_seq_reg;
@@ -246,6 +250,7 @@ module rds_qmgr_queue #(
     start_seq_next      = start_seq_reg;
     back_next           = back_reg;
     back_count_next     = back_count_reg;
+    fits_next           = fits_reg;
     back_size           = {IDX_W{1'b0}};
     advance             = 1'b0;
     ignored_pulse       = 1'b0;
@@ -483,9 +488,18 @@ module rds_qmgr_queue #(
     end
 
     // Unpark once the home group has the parked width
+    // The job at the head is then known to fit, which the pick may favour
+    // until the queue is picked or the partition changes again.
+    if (part_i != part_seen_reg) begin
+      fits_next = 1'b0;
+    end
     if (parked_reg && (home_band == parked_band_reg)) begin
       parked_next      = 1'b0;
       parked_band_next = 2'd0;
+      fits_next        = 1'b1;
+    end
+    if (pick_i || reset_cmd) begin
+      fits_next = 1'b0;
     end
 
     if (ignored_pulse) begin
@@ -520,6 +534,8 @@ module rds_qmgr_queue #(
       early_valid_reg    <= 1'b0;
       early_seq_reg      <= {IDX_W{1'b0}};
       flight_reg         <= {FLIGHT_W{1'b0}};
+      fits_reg           <= 1'b0;
+      part_seen_reg      <= `RDS_PART_4X64;
       start_seq_reg      <= {IDX_W{1'b0}};
       back_reg           <= 1'b0;
       back_count_reg     <= {FLIGHT_W{1'b0}};
@@ -553,6 +569,8 @@ module rds_qmgr_queue #(
       early_valid_reg    <= early_valid_next;
       early_seq_reg      <= early_seq_next;
       flight_reg         <= flight_next;
+      fits_reg           <= fits_next;
+      part_seen_reg      <= part_i;
       start_seq_reg      <= start_seq_next;
       back_reg           <= back_next;
       back_count_reg     <= back_count_next;
@@ -597,6 +615,7 @@ module rds_qmgr_queue #(
   end
 
   // Outputs
+  assign fits_o        = fits_reg;
   assign leader_o      = leader_reg;
   assign fetch_index_o = fetch_index_reg;
   assign fetch_seq_o   = fetch_seq_reg;
