@@ -1104,10 +1104,22 @@ following hold:
 - ``FETCH.SEQ - CPL_CONS`` (mod 2^16) is below ``2^RING_SIZE.CPL``, so the
   job has a free completion slot.
 
+A queue whose PARKED bit was cleared because its group now has the parked
+width goes ahead of the others, round-robin among such queues, until it is
+picked or the partition changes again. Its next job is known to fit, so after
+a partition change the new group fetches that job first instead of parking
+jobs of other widths.
+
 The pick owns the job. It takes FETCH.INDEX and FETCH.SEQ for the job,
 increments both, and starts the descriptor read. From the pick until its
 completion record has returned OKAY, or until it is squashed or parked, the
 job is in flight.
+
+A squash that covers a picked job before its descriptor has been handed to
+the group ends the pick at once. The group can pick again in the next cycle
+and takes the squashed queue first, and the descriptor's read data are
+discarded when they return. Up to eight descriptor reads of all groups can be
+outstanding, counting those of squashed picks.
 
 The dispatch is the one cycle in which the descriptor is validated and its
 parameter set acquired. A job that passes validation holds that one set, and

@@ -66,6 +66,12 @@ module rds_qmgr_pick (
   localparam [2:0] LEADER_SUM = 3'd6;
   localparam integer LOW_W = 32 - `RDS_QRING_ALIGN;
 
+  // Return order, deep enough for a live fetch of every leader and the dead
+  // fetches of the picks they gave up
+  localparam integer ORDER_DEPTH = 8;
+  localparam integer ORDER_W = 4;
+  localparam [ORDER_W-1:0] ORDER_FULL = ORDER_DEPTH[ORDER_W-1:0];
+
   reg [2:0] state_reg[0:LEADERS-1];
   reg [2:0] state_next[0:LEADERS-1];
   reg [QW-1:0] queue_reg[0:LEADERS-1];
@@ -90,10 +96,12 @@ module rds_qmgr_pick (
   reg [`RDS_AXI_ADDR_W-1:0] req_addr_next;
   reg [1:0] req_turn_reg;
   reg [1:0] req_turn_next;
-  reg [1:0] order_reg[0:LEADERS-1];
-  reg [1:0] order_next[0:LEADERS-1];
-  reg [2:0] order_count_reg;
-  reg [2:0] order_count_next;
+  reg [1:0] order_reg[0:ORDER_DEPTH-1];
+  reg [1:0] order_next[0:ORDER_DEPTH-1];
+  reg order_dead_reg[0:ORDER_DEPTH-1];
+  reg order_dead_next[0:ORDER_DEPTH-1];
+  reg [ORDER_W-1:0] order_count_reg;
+  reg [ORDER_W-1:0] order_count_next;
 
   // Descriptor assembly
   reg [`RDS_DESC_W-1:0] desc_reg;
@@ -106,11 +114,11 @@ module rds_qmgr_pick (
   reg offer_next;
 
   wire [1:0] head = order_reg[0];
+  wire head_dead = order_dead_reg[0];
   wire [QW-1:0] head_queue = queue_reg[head];
   wire [IDX_W-1:0] head_seq = seq_reg[head];
-  wire [IDX_W-1:0] head_from_squash = head_seq - squash_seq_i[head_queue*IDX_W+:IDX_W];
-  wire head_squashed = squash_i[head_queue] && !head_from_squash[IDX_W-1];
-  wire order_empty = (order_count_reg == 3'd0);
+  wire order_empty = (order_count_reg == {ORDER_W{1'b0}});
+  wire order_full = (order_count_reg == ORDER_FULL);
   wire rsp_take = rsp_valid_i && !offer_reg && !order_empty;
   wire rsp_done = rsp_take && (rsp_last_i || (beat_reg == BEAT_LAST));
   wire offer_taken = offer_reg && pick_ready_i[head];
@@ -118,8 +126,11 @@ module rds_qmgr_pick (
   integer a;
   integer k;
   integer q;
+  integer e;
   reg found;
   reg [QW-1:0] choice;
+  reg fit_found;
+  reg [QW-1:0] fit_choice;
   reg [QW-1:0] candidate;
   reg request_found;
   reg [1:0] request_leader;
@@ -130,7 +141,28 @@ module rds_qmgr_pick (
   reg [LOW_W-1:0] sum_low;
   reg [BASE_W-LOW_W-1:0] sum_high;
   reg answer_due;
-  reg [1:0] order_slot;
+  reg [2:0] order_slot;
+
+  // Give up a job that its queue's squash covers before the offer
+  // In LOAD the job's sequence number is still the queue's FETCH.SEQ.
+  reg [LEADERS-1:0] abandon;
+  reg [IDX_W-1:0] job_seq;
+  reg [IDX_W-1:0] job_from_squash;
+  reg job_early;
+  integer n;
+
+  always @* begin
+    job_seq = {IDX_W{1'b0}};
+    job_from_squash = {IDX_W{1'b0}};
+    job_early = 1'b0;
+    for (n = 0; n < LEADERS; n = n + 1) begin
+      job_early = (state_reg[n] == LEADER_LOAD) || (state_reg[n] == LEADER_SUM) ||
+          (state_reg[n] == LEADER_REQUEST) || (state_reg[n] == LEADER_FETCH);
+      job_seq = (state_reg[n] == LEADER_LOAD) ? fetch_seq_i[queue_reg[n]*IDX_W+:IDX_W] : seq_reg[n];
+      job_from_squash = job_seq - squash_seq_i[queue_reg[n]*IDX_W+:IDX_W];
+      abandon[n] = job_early && squash_i[queue_reg[n]] && !job_from_squash[IDX_W-1];
+    end
+  end
 
   always @* begin
     pick_o            = {QUEUES{1'b0}};
@@ -155,13 +187,15 @@ module rds_qmgr_pick (
     sum_carry         = 1'b0;
     sum_low           = {LOW_W{1'b0}};
     sum_high          = {(BASE_W - LOW_W) {1'b0}};
-    order_slot        = 2'd0;
+    order_slot        = 3'd0;
     request_found     = 1'b0;
     request_leader    = 2'd0;
     request_candidate = 2'd0;
     q                 = 0;
     found             = 1'b0;
     choice            = {QW{1'b0}};
+    fit_found         = 1'b0;
+    fit_choice        = {QW{1'b0}};
     candidate         = {QW{1'b0}};
     for (a = 0; a < LEADERS; a = a + 1) begin
       state_next[a] = state_reg[a];
@@ -172,19 +206,35 @@ module rds_qmgr_pick (
       slot_next[a]  = slot_reg[a];
       addr_next[a]  = addr_reg[a];
       last_next[a]  = last_reg[a];
-      order_next[a] = order_reg[a];
+    end
+    for (e = 0; e < ORDER_DEPTH; e = e + 1) begin
+      order_next[e]      = order_reg[e];
+      order_dead_next[e] = order_dead_reg[e] || abandon[order_reg[e]];
     end
 
     // Pick round-robin among the queues of each group
+    // A queue whose parked job now fits goes first, because that job will
+    // not park again.
     for (a = 0; a < LEADERS; a = a + 1) begin
-      found  = 1'b0;
-      choice = {QW{1'b0}};
+      found      = 1'b0;
+      choice     = {QW{1'b0}};
+      fit_found  = 1'b0;
+      fit_choice = {QW{1'b0}};
       for (k = 1; k <= QUEUES; k = k + 1) begin
         candidate = last_reg[a] + k[QW-1:0];
-        if (!found && eligible_i[candidate] && (queue_leader_i[candidate*2+:2] == a[1:0])) begin
-          found  = 1'b1;
-          choice = candidate;
+        if (eligible_i[candidate] && (queue_leader_i[candidate*2+:2] == a[1:0])) begin
+          if (!found) begin
+            found  = 1'b1;
+            choice = candidate;
+          end
+          if (!fit_found && fits_i[candidate]) begin
+            fit_found  = 1'b1;
+            fit_choice = candidate;
+          end
         end
+      end
+      if (fit_found) begin
+        choice = fit_choice;
       end
       if (found && pick_enable_i[a] && leader_mask_i[a] && pick_ready_i[a] &&
           (state_reg[a] == LEADER_IDLE)) begin
@@ -214,15 +264,27 @@ module rds_qmgr_pick (
         addr_next[a] = {sum_carry ? sum_high : base_reg[a][BASE_W-1:LOW_W], sum_low};
         state_next[a] = LEADER_REQUEST;
       end
+
+      // Drop a squashed job at once and free the leader
+      // A fetch already issued stays in the return order as a dead entry. The
+      // round-robin turn goes back to the dropped queue, so that a job squashed
+      // back by a partition change is picked again before queues behind it.
+      if (abandon[a]) begin
+        desc_drop_o[queue_reg[a]] = 1'b1;
+        state_next[a] = LEADER_IDLE;
+        last_next[a] = queue_reg[a] - 1'b1;
+      end
     end
 
     // Load the request stage round-robin among waiting leaders
+    // The stage holds while the return order is full.
     if (req_valid_reg && req_ready_i) begin
       req_valid_next = 1'b0;
     end
     for (k = 1; k <= LEADERS; k = k + 1) begin
       request_candidate = req_turn_reg + k[1:0];
-      if (!request_found && (state_reg[request_candidate] == LEADER_REQUEST)) begin
+      if (!request_found && !order_full && (state_reg[request_candidate] == LEADER_REQUEST) &&
+          !abandon[request_candidate]) begin
         request_found  = 1'b1;
         request_leader = request_candidate;
       end
@@ -245,11 +307,9 @@ module rds_qmgr_pick (
     end
     if (rsp_done) begin
       beat_next = 2'd0;
-      if (head_squashed) begin
-        // Drop the returns of a squashed job
-        desc_drop_o[head_queue] = 1'b1;
-        state_next[head] = LEADER_IDLE;
-        err_next = 1'b0;
+      if (head_dead || abandon[head]) begin
+        // Discard the returns of a job given up
+        err_next  = 1'b0;
         order_pop = 1'b1;
       end else begin
         offer_next = 1'b1;
@@ -283,22 +343,25 @@ module rds_qmgr_pick (
 
     // Keep the return order
     if (order_pop) begin
-      for (a = 0; a < LEADERS - 1; a = a + 1) begin
-        order_next[a] = order_reg[a+1];
+      for (e = 0; e < ORDER_DEPTH - 1; e = e + 1) begin
+        order_next[e]      = order_reg[e+1];
+        order_dead_next[e] = order_dead_reg[e+1] || abandon[order_reg[e+1]];
       end
     end
     if (order_push) begin
-      order_slot = order_count_reg[1:0] - {1'b0, order_pop};
+      order_slot = order_count_reg[2:0] - {2'd0, order_pop};
       order_next[order_slot] = request_leader;
+      order_dead_next[order_slot] = 1'b0;
     end
-    order_count_next = order_count_reg + {2'd0, order_push} - {2'd0, order_pop};
+    order_count_next = order_count_reg + {{(ORDER_W - 1) {1'b0}}, order_push} -
+        {{(ORDER_W - 1) {1'b0}}, order_pop};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg   <= 1'b0;
       req_turn_reg    <= 2'd0;
-      order_count_reg <= 3'd0;
+      order_count_reg <= {ORDER_W{1'b0}};
       beat_reg        <= 2'd0;
       err_reg         <= 1'b0;
       offer_reg       <= 1'b0;
@@ -306,7 +369,10 @@ module rds_qmgr_pick (
         state_reg[a] <= LEADER_IDLE;
         last_reg[a]  <= {QW{1'b1}};
         queue_reg[a] <= {QW{1'b0}};
-        order_reg[a] <= 2'd0;
+      end
+      for (e = 0; e < ORDER_DEPTH; e = e + 1) begin
+        order_reg[e]      <= 2'd0;
+        order_dead_reg[e] <= 1'b0;
       end
     end else begin
       req_valid_reg   <= req_valid_next;
@@ -319,7 +385,10 @@ module rds_qmgr_pick (
         state_reg[a] <= state_next[a];
         last_reg[a]  <= last_next[a];
         queue_reg[a] <= queue_next[a];
-        order_reg[a] <= order_next[a];
+      end
+      for (e = 0; e < ORDER_DEPTH; e = e + 1) begin
+        order_reg[e]      <= order_next[e];
+        order_dead_reg[e] <= order_dead_next[e];
       end
     end
   end
@@ -359,7 +428,5 @@ module rds_qmgr_pick (
     job_context[`RDS_CTX_CAUSE] = err_reg ? `RDS_CAUSE_AXI_READ : `RDS_CAUSE_NONE;
   end
   assign pick_ctx_o = job_context;
-
-  wire unused_fits = ^fits_i;
 
 endmodule
