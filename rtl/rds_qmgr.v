@@ -127,6 +127,10 @@ module rds_qmgr (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ARRAYS-1:0] back;
   wire [ARRAYS-1:0] pick_enable;
+  wire steer_write;
+  wire [QUEUES*2-1:0] home;
+  wire [QUEUES*2-1:0] steer;
+  wire [QUEUES-1:0] steer_pending;
 
   wire [QUEUES-1:0] eligible;
   wire [QUEUES-1:0] fits;
@@ -165,7 +169,10 @@ module rds_qmgr (
   // Groups pick for the partition that will hold
   wire [ARRAYS-1:0] leader_mask = leaders(part_effective);
 
-  // Partition changes
+  // Pass STEER writes to the controller
+  assign steer_write = queue_wr_en && (queue_wr_offset == `RDS_QREG_STEER);
+
+  // Partition and steering changes
   // Only the leaders of affected arrays pause, for the cycle after a change is
   // accepted, while the leader of each queue still follows the old partition.
   rds_reconf u_reconf (
@@ -186,7 +193,15 @@ module rds_qmgr (
       .switch_o        (part_switch),
       .affected_o      (affected),
       .back_o          (back),
-      .pick_enable_o   (pick_enable)
+      .pick_enable_o   (pick_enable),
+      .steer_write_i   (steer_write),
+      .steer_queue_i   (queue_wr_sel),
+      .steer_home_i    (queue_wr_data[`RDS_STEER_HOME]),
+      .queue_busy_i    (queue_busy),
+      .queue_pick_i    (pick),
+      .home_o          (home),
+      .steer_o         (steer),
+      .steer_pending_o (steer_pending)
   );
 
   // Route the starts of the leaders to their queues
@@ -274,57 +289,60 @@ module rds_qmgr (
       rds_qmgr_queue #(
           .QUEUE(q)
       ) u_queue (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .block_enable_i  (block_enable),
-          .part_i          (part_effective),
-          .wr_en_i         (queue_wr_en && (queue_wr_sel == q)),
-          .wr_offset_i     (queue_wr_offset),
-          .wr_data_i       (queue_wr_data),
-          .rd_offset_i     (queue_rd_offset),
-          .rd_data_o       (queue_rd_data[q*DATA_W+:DATA_W]),
-          .pick_i          (pick[q]),
-          .disp_valid_i    (disp_valid[q]),
-          .disp_status_i   (disp_status[q*`RDS_DISP_W+:`RDS_DISP_W]),
-          .disp_index_i    (disp_index[q*IDX_W+:IDX_W]),
-          .disp_seq_i      (disp_seq[q*IDX_W+:IDX_W]),
-          .disp_band_i     (disp_band[q*2+:2]),
-          .desc_drop_i     (desc_drop[q]),
-          .start_valid_i   (start_valid[q]),
-          .start_seq_i     (start_seq[q*IDX_W+:IDX_W]),
-          .back_i          (back[queue_leader[q*2+:2]]),
-          .done_valid_i    (done_valid_i && (done_queue_i == q)),
-          .done_seq_i      (done_seq_i),
-          .done_err_i      (done_err_i),
-          .done_trap_i     (done_trap_i),
-          .halt_i          (halt_i[q]),
-          .halt_index_i    (halt_index_i[q*IDX_W+:IDX_W]),
-          .halt_seq_i      (halt_seq_i[q*IDX_W+:IDX_W]),
-          .halting_i       (halting_i[q]),
-          .halted_i        (halted_i[q]),
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .block_enable_i   (block_enable),
+          .part_i           (part_effective),
+          .home_i           (home[q*2+:2]),
+          .steer_i          (steer[q*2+:2]),
+          .steer_pending_i  (steer_pending[q]),
+          .wr_en_i          (queue_wr_en && (queue_wr_sel == q)),
+          .wr_offset_i      (queue_wr_offset),
+          .wr_data_i        (queue_wr_data),
+          .rd_offset_i      (queue_rd_offset),
+          .rd_data_o        (queue_rd_data[q*DATA_W+:DATA_W]),
+          .pick_i           (pick[q]),
+          .disp_valid_i     (disp_valid[q]),
+          .disp_status_i    (disp_status[q*`RDS_DISP_W+:`RDS_DISP_W]),
+          .disp_index_i     (disp_index[q*IDX_W+:IDX_W]),
+          .disp_seq_i       (disp_seq[q*IDX_W+:IDX_W]),
+          .disp_band_i      (disp_band[q*2+:2]),
+          .desc_drop_i      (desc_drop[q]),
+          .start_valid_i    (start_valid[q]),
+          .start_seq_i      (start_seq[q*IDX_W+:IDX_W]),
+          .back_i           (back[queue_leader[q*2+:2]]),
+          .done_valid_i     (done_valid_i && (done_queue_i == q)),
+          .done_seq_i       (done_seq_i),
+          .done_err_i       (done_err_i),
+          .done_trap_i      (done_trap_i),
+          .halt_i           (halt_i[q]),
+          .halt_index_i     (halt_index_i[q*IDX_W+:IDX_W]),
+          .halt_seq_i       (halt_seq_i[q*IDX_W+:IDX_W]),
+          .halting_i        (halting_i[q]),
+          .halted_i         (halted_i[q]),
           .halt_squash_seq_i(halt_squash_seq_i[q*IDX_W+:IDX_W]),
-          .trap_info_i     (trap_info_i[q*DATA_W+:DATA_W]),
-          .trap_pos_i      (trap_pos_i[q*DATA_W+:DATA_W]),
-          .trap_score_i    (trap_score_i[q*DATA_W+:DATA_W]),
-          .eligible_o      (eligible[q]),
-          .fits_o          (fits[q]),
-          .leader_o        (queue_leader[q*2+:2]),
-          .fetch_index_o   (fetch_index[q*IDX_W+:IDX_W]),
-          .fetch_seq_o     (fetch_seq[q*IDX_W+:IDX_W]),
-          .desc_base_o     (desc_base[q*BASE_W+:BASE_W]),
-          .desc_slot_o     (desc_slot[q*IDX_W+:IDX_W]),
-          .cpl_base_o      (cpl_base_o[q*BASE_W+:BASE_W]),
-          .cpl_size_o      (cpl_size_o[q*LOG2_W+:LOG2_W]),
-          .cpl_prod_o      (cpl_prod_o[q*IDX_W+:IDX_W]),
-          .squash_o        (squash_o[q]),
-          .squash_seq_o    (squash_seq_o[q*IDX_W+:IDX_W]),
-          .busy_o          (queue_busy[q]),
-          .record_wait_o   (record_wait_o[q]),
-          .release_o       (release_o[q]),
-          .visible_o       (visible[q]),
-          .irq_set_o       (irq_set[q]),
-          .irq_clear_o     (irq_clear[q]),
-          .ignored_o       (ignored[q])
+          .trap_info_i      (trap_info_i[q*DATA_W+:DATA_W]),
+          .trap_pos_i       (trap_pos_i[q*DATA_W+:DATA_W]),
+          .trap_score_i     (trap_score_i[q*DATA_W+:DATA_W]),
+          .eligible_o       (eligible[q]),
+          .fits_o           (fits[q]),
+          .leader_o         (queue_leader[q*2+:2]),
+          .fetch_index_o    (fetch_index[q*IDX_W+:IDX_W]),
+          .fetch_seq_o      (fetch_seq[q*IDX_W+:IDX_W]),
+          .desc_base_o      (desc_base[q*BASE_W+:BASE_W]),
+          .desc_slot_o      (desc_slot[q*IDX_W+:IDX_W]),
+          .cpl_base_o       (cpl_base_o[q*BASE_W+:BASE_W]),
+          .cpl_size_o       (cpl_size_o[q*LOG2_W+:LOG2_W]),
+          .cpl_prod_o       (cpl_prod_o[q*IDX_W+:IDX_W]),
+          .squash_o         (squash_o[q]),
+          .squash_seq_o     (squash_seq_o[q*IDX_W+:IDX_W]),
+          .busy_o           (queue_busy[q]),
+          .record_wait_o    (record_wait_o[q]),
+          .release_o        (release_o[q]),
+          .visible_o        (visible[q]),
+          .irq_set_o        (irq_set[q]),
+          .irq_clear_o      (irq_clear[q]),
+          .ignored_o        (ignored[q])
       );
     end
   endgenerate

@@ -9,6 +9,9 @@ module rds_qmgr_queue #(
     input  wire                         rst_n,
     input  wire                         block_enable_i,
     input  wire [      `RDS_PART_W-1:0] part_i,
+    input  wire [                  1:0] home_i,
+    input  wire [                  1:0] steer_i,
+    input  wire                         steer_pending_i,
     input  wire                         wr_en_i,
     input  wire [      `RDS_QREG_W-1:0] wr_offset_i,
     input  wire [ `RDS_AXIL_DATA_W-1:0] wr_data_i,
@@ -93,14 +96,8 @@ module rds_qmgr_queue #(
   reg parked_next;
   reg [1:0] parked_band_reg;
   reg [1:0] parked_band_next;
-  reg steer_pending_reg;
-  reg steer_pending_next;
   reg ignored_reg;
   reg ignored_next;
-  reg [1:0] steer_reg;
-  reg [1:0] steer_next;
-  reg [1:0] home_reg;
-  reg [1:0] home_next;
   reg [COUNT_W-1:0] coalesce_count_reg;
   reg [COUNT_W-1:0] coalesce_count_next;
   reg [TIMER_W-1:0] coalesce_timer_reg;
@@ -178,7 +175,7 @@ module rds_qmgr_queue #(
     end
   endfunction
 
-  wire [1:0] home_band = group_band(home_reg[1], part_i);
+  wire [1:0] home_band = group_band(home_i[1], part_i);
 
   // Keep the leader in a register, off the pick path
   // It lags a partition change by one cycle, which is harmless because no
@@ -200,7 +197,7 @@ module rds_qmgr_queue #(
   reg cpl_free_reg;
 
   wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !held && !parked_reg &&
-      !steer_pending_reg && !back_reg && (leader_home_reg == home_reg) && !pick_reg;
+      !steer_pending_i && !back_reg && (leader_home_reg == home_i) && !pick_reg;
   assign eligible_o = block_enable_i && queue_ready && (desc_prod_reg != fetch_index_reg) &&
       cpl_free_reg;
 
@@ -235,10 +232,7 @@ module rds_qmgr_queue #(
     state_next          = state_reg;
     parked_next         = parked_reg;
     parked_band_next    = parked_band_reg;
-    steer_pending_next  = steer_pending_reg;
     ignored_next        = ignored_reg;
-    steer_next          = steer_reg;
-    home_next           = home_reg;
     coalesce_count_next = coalesce_count_reg;
     coalesce_timer_next = coalesce_timer_reg;
     visible_count_next  = visible_count_reg;
@@ -386,12 +380,6 @@ module rds_qmgr_queue #(
       state_next = `RDS_QSTATE_IDLE;
     end
 
-    // Move a pending steering change once the queue is empty
-    if (steer_pending_reg && empty) begin
-      home_next          = steer_reg;
-      steer_pending_next = 1'b0;
-    end
-
     // Register writes
     if (wr_en_i) begin
       case (wr_offset_i)
@@ -417,15 +405,6 @@ module rds_qmgr_queue #(
         `RDS_QREG_CPL_CONS:  cpl_cons_next = wr_data_i[IDX_W-1:0];
         `RDS_QREG_STATUS: begin
           if (wr_data_i[`RDS_QSTATUS_IGNORED]) ignored_next = 1'b0;
-        end
-        `RDS_QREG_STEER: begin
-          steer_next = wr_data_i[`RDS_STEER_HOME];
-          if (empty && !pick_i) begin
-            home_next          = wr_data_i[`RDS_STEER_HOME];
-            steer_pending_next = 1'b0;
-          end else begin
-            steer_pending_next = 1'b1;
-          end
         end
         `RDS_QREG_COALESCE: begin
           coalesce_count_next = wr_data_i[`RDS_COALESCE_COUNT];
@@ -522,10 +501,7 @@ module rds_qmgr_queue #(
       state_reg          <= `RDS_QSTATE_IDLE;
       parked_reg         <= 1'b0;
       parked_band_reg    <= 2'd0;
-      steer_pending_reg  <= 1'b0;
       ignored_reg        <= 1'b0;
-      steer_reg          <= HOME_RESET;
-      home_reg           <= HOME_RESET;
       coalesce_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       coalesce_timer_reg <= {TIMER_W{1'b0}};
       visible_count_reg  <= {COUNT_W{1'b0}};
@@ -557,10 +533,7 @@ module rds_qmgr_queue #(
       state_reg          <= state_next;
       parked_reg         <= parked_next;
       parked_band_reg    <= parked_band_next;
-      steer_pending_reg  <= steer_pending_next;
       ignored_reg        <= ignored_next;
-      steer_reg          <= steer_next;
-      home_reg           <= home_next;
       coalesce_count_reg <= coalesce_count_next;
       coalesce_timer_reg <= coalesce_timer_next;
       visible_count_reg  <= visible_count_next;
@@ -576,8 +549,8 @@ module rds_qmgr_queue #(
       back_count_reg     <= back_count_next;
       pick_reg           <= pick_i;
       cpl_free_reg       <= cpl_free;
-      leader_reg         <= group_leader(home_reg, part_i);
-      leader_home_reg    <= home_reg;
+      leader_reg         <= group_leader(home_i, part_i);
+      leader_home_reg    <= home_i;
     end
   end
 
@@ -602,10 +575,10 @@ module rds_qmgr_queue #(
         rd_data_o[`RDS_QSTATUS_STATE]         = state_shown;
         rd_data_o[`RDS_QSTATUS_PARKED]        = parked_reg;
         rd_data_o[`RDS_QSTATUS_PARKED_BAND]   = parked_band_reg;
-        rd_data_o[`RDS_QSTATUS_STEER_PENDING] = steer_pending_reg;
+        rd_data_o[`RDS_QSTATUS_STEER_PENDING] = steer_pending_i;
         rd_data_o[`RDS_QSTATUS_IGNORED]       = ignored_reg;
       end
-      `RDS_QREG_STEER:        rd_data_o[`RDS_STEER_HOME] = steer_reg;
+      `RDS_QREG_STEER:        rd_data_o[`RDS_STEER_HOME] = steer_i;
       `RDS_QREG_COALESCE:     rd_data_o = {coalesce_timer_reg, coalesce_count_reg};
       `RDS_QREG_TRAP_INFO:    rd_data_o = trap_info_i;
       `RDS_QREG_TRAP_POS:     rd_data_o = trap_pos_i;

@@ -1,4 +1,4 @@
-// Partition change controller
+// Partition and steering controller
 
 `include "rds_defs.vh"
 
@@ -25,12 +25,25 @@ module rds_reconf (
     // Drain control
     output wire [            `RDS_NUM_ARRAYS-1:0] affected_o,
     output wire [            `RDS_NUM_ARRAYS-1:0] back_o,
-    output wire [            `RDS_NUM_ARRAYS-1:0] pick_enable_o
+    output wire [            `RDS_NUM_ARRAYS-1:0] pick_enable_o,
+    // Steering writes, and the flight and picks of each queue
+    input  wire                                   steer_write_i,
+    input  wire [               `RDS_QUEUE_W-1:0] steer_queue_i,
+    input  wire [                            1:0] steer_home_i,
+    input  wire [            `RDS_NUM_QUEUES-1:0] queue_busy_i,
+    input  wire [            `RDS_NUM_QUEUES-1:0] queue_pick_i,
+    // Steering state of each queue
+    output wire [          `RDS_NUM_QUEUES*2-1:0] home_o,
+    output wire [          `RDS_NUM_QUEUES*2-1:0] steer_o,
+    output wire [            `RDS_NUM_QUEUES-1:0] steer_pending_o
 );
 
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer PART_W = `RDS_PART_W;
+  localparam integer QUEUES = `RDS_NUM_QUEUES;
+  localparam integer HOME_W = 2;
 
+  // Partition state
   reg [PART_W-1:0] current_reg;
   reg [PART_W-1:0] requested_reg;
   reg pending_reg;
@@ -140,5 +153,70 @@ module rds_reconf (
   assign affected_o = affected;
   assign back_o = affected & {ARRAYS{accept_reg}};
   assign pick_enable_o = ~back_o;
+
+  // Decode a STEER write to its queue
+  wire [QUEUES-1:0] steer_select = {{(QUEUES - 1) {1'b0}}, steer_write_i} << steer_queue_i;
+
+  // Steer each queue to its home array
+  // A pick in the cycle of the write counts as flight, because the queue's
+  // busy flag shows it only a cycle later. A busy queue keeps its old home and
+  // stays off the pick until its jobs have left flight, so that its jobs never
+  // run on two groups at once.
+  genvar q;
+  generate
+    for (q = 0; q < QUEUES; q = q + 1) begin : g_steer
+      localparam integer HOME_FIRST = q % ARRAYS;
+      localparam [HOME_W-1:0] HOME_RESET = HOME_FIRST[HOME_W-1:0];
+
+      reg [HOME_W-1:0] home_reg;
+      reg [HOME_W-1:0] home_next;
+      reg [HOME_W-1:0] steer_reg;
+      reg [HOME_W-1:0] steer_next;
+      reg steer_pending_reg;
+      reg steer_pending_next;
+
+      wire move_now = !queue_busy_i[q] && !queue_pick_i[q];
+
+      always @* begin
+        home_next          = home_reg;
+        steer_next         = steer_reg;
+        steer_pending_next = steer_pending_reg;
+
+        // Move a pending change once nothing is in flight
+        if (steer_pending_reg && !queue_busy_i[q]) begin
+          home_next          = steer_reg;
+          steer_pending_next = 1'b0;
+        end
+
+        // Take a write, and move at once with nothing in flight
+        if (steer_select[q]) begin
+          steer_next = steer_home_i;
+          if (move_now) begin
+            home_next          = steer_home_i;
+            steer_pending_next = 1'b0;
+          end else begin
+            steer_pending_next = 1'b1;
+          end
+        end
+      end
+
+      // Keep STEER over a queue reset, which does not reach this unit
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          home_reg          <= HOME_RESET;
+          steer_reg         <= HOME_RESET;
+          steer_pending_reg <= 1'b0;
+        end else begin
+          home_reg          <= home_next;
+          steer_reg         <= steer_next;
+          steer_pending_reg <= steer_pending_next;
+        end
+      end
+
+      assign home_o[q*HOME_W+:HOME_W] = home_reg;
+      assign steer_o[q*HOME_W+:HOME_W] = steer_reg;
+      assign steer_pending_o[q] = steer_pending_reg;
+    end
+  endgenerate
 
 endmodule

@@ -1,9 +1,10 @@
-// Partition change checker
+// Partition and steering checker
 
 `include "rds_defs.vh"
 
 module rds_reconf_chk #(
-    parameter int ARRAYS = `RDS_NUM_ARRAYS
+    parameter int ARRAYS = `RDS_NUM_ARRAYS,
+    parameter int QUEUES = `RDS_NUM_QUEUES
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -21,7 +22,15 @@ module rds_reconf_chk #(
     input logic                          switch_o,
     input logic [            ARRAYS-1:0] affected_o,
     input logic [            ARRAYS-1:0] back_o,
-    input logic [            ARRAYS-1:0] pick_enable_o
+    input logic [            ARRAYS-1:0] pick_enable_o,
+    input logic                          steer_write_i,
+    input logic [      `RDS_QUEUE_W-1:0] steer_queue_i,
+    input logic [                   1:0] steer_home_i,
+    input logic [            QUEUES-1:0] queue_busy_i,
+    input logic [            QUEUES-1:0] queue_pick_i,
+    input logic [          QUEUES*2-1:0] home_o,
+    input logic [          QUEUES*2-1:0] steer_o,
+    input logic [            QUEUES-1:0] steer_pending_o
 );
 
   // Leader and width of the group of each array under a partition
@@ -153,6 +162,94 @@ module rds_reconf_chk #(
 
   c_switch :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && switch_o);
+
+  // Steering of each queue
+  // The cycle before is kept in registers of this checker. With $past and
+  // $stable these properties misfired out of reset in the Verilator build.
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    wire written = steer_write_i && (steer_queue_i == q);
+    wire [1:0] home = home_o[q*2+:2];
+    wire [1:0] steer = steer_o[q*2+:2];
+    wire pending = steer_pending_o[q];
+    wire in_flight = queue_busy_i[q];
+    wire picked = queue_pick_i[q];
+
+    logic before_valid;
+    logic before_written;
+    logic [1:0] before_value;
+    logic [1:0] before_home;
+    logic [1:0] before_steer;
+    logic before_pending;
+    logic before_busy;
+
+    always_ff @(posedge clk) begin
+      before_valid   <= rst_n;
+      before_written <= written;
+      before_value   <= steer_home_i;
+      before_home    <= home;
+      before_steer   <= steer;
+      before_pending <= pending;
+      before_busy    <= in_flight || picked;
+    end
+
+    wire after = rst_n && before_valid;
+
+    // STEER reads the last value written
+    a_steer_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && before_written |-> steer == before_value)
+    else $error("rds_reconf: queue %0d STEER reads %0d after a write of %0d", q, steer,
+                before_value);
+
+    a_steer_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && !before_written |-> steer == before_steer)
+    else $error("rds_reconf: queue %0d STEER changed without a write", q);
+
+    // A write to a queue with nothing in flight moves it at once
+    a_steer_at_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && before_written && !before_busy |-> !pending && home == before_value)
+    else $error("rds_reconf: queue %0d with nothing in flight did not move at once", q);
+
+    a_steer_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && before_written && before_busy |-> pending && home == before_home)
+    else $error("rds_reconf: queue %0d moved with a job in flight", q);
+
+    // A queue that waits to move is never picked
+    a_steer_no_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && pending |-> !picked)
+    else $error("rds_reconf: queue %0d picked with STEER_PENDING set", q);
+
+    // The move waits for flight to end and no longer
+    a_steer_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && before_pending && before_busy |-> pending && home == before_home)
+    else $error("rds_reconf: queue %0d moved before its jobs left flight", q);
+
+    a_steer_move :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && before_pending && !before_busy |->
+        !pending && home == (before_written ? before_value : before_steer))
+    else $error("rds_reconf: queue %0d did not move once its jobs left flight", q);
+
+    // Outside a pending change the queue sits at its STEER value
+    a_steer_still :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        after && !before_pending && !before_written |-> !pending && home == before_home)
+    else $error("rds_reconf: queue %0d moved without a write", q);
+
+    a_steer_home :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && !pending |-> home == steer)
+    else $error("rds_reconf: queue %0d at home %0d with STEER %0d", q, home, steer);
+
+    c_steer_pending_move :
+    cover property (@(posedge clk) disable iff (!rst_n) rst_n && pending && !in_flight);
+
+    c_steer_replaced :
+    cover property (@(posedge clk) disable iff (!rst_n) rst_n && pending && written);
+  end
 
 endmodule
 
@@ -303,23 +400,31 @@ module rds_reconf_watch #(
 endmodule
 
 bind rds_reconf rds_reconf_chk u_rds_reconf_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .part_write_i (part_write_i),
-    .part_code_i  (part_code_i),
-    .array_idle_i (array_idle_i),
-    .waiting_i    (waiting_i),
-    .part_o       (part_o),
-    .part_next_o  (part_next_o),
-    .part_pick_o  (part_pick_o),
-    .part_feed_o  (part_feed_o),
-    .requested_o  (requested_o),
-    .pending_o    (pending_o),
-    .rejected_o   (rejected_o),
-    .switch_o     (switch_o),
-    .affected_o   (affected_o),
-    .back_o       (back_o),
-    .pick_enable_o(pick_enable_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .part_write_i   (part_write_i),
+    .part_code_i    (part_code_i),
+    .array_idle_i   (array_idle_i),
+    .waiting_i      (waiting_i),
+    .part_o         (part_o),
+    .part_next_o    (part_next_o),
+    .part_pick_o    (part_pick_o),
+    .part_feed_o    (part_feed_o),
+    .requested_o    (requested_o),
+    .pending_o      (pending_o),
+    .rejected_o     (rejected_o),
+    .switch_o       (switch_o),
+    .affected_o     (affected_o),
+    .back_o         (back_o),
+    .pick_enable_o  (pick_enable_o),
+    .steer_write_i  (steer_write_i),
+    .steer_queue_i  (steer_queue_i),
+    .steer_home_i   (steer_home_i),
+    .queue_busy_i   (queue_busy_i),
+    .queue_pick_i   (queue_pick_i),
+    .home_o         (home_o),
+    .steer_o        (steer_o),
+    .steer_pending_o(steer_pending_o)
 );
 
 bind rds_qmgr rds_reconf_watch u_rds_reconf_watch (
