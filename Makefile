@@ -35,12 +35,13 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
 
 .PHONY: ci lint test elab synth model formal coverage mutants util clean versions
 
-# The proofs run beside the tests, and their lines follow the tests' lines
+# The proofs run beside the tests, and their lines follow the tests' lines. Every sim test runs
+# in both engines, and the Verilator runs measure coverage.
 ci:
 	@mkdir -p $(BUILD_DIR); status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal=$$!; \
-	$(MAKE) --no-print-directory test || status=1; \
+	$(RUN_TESTS) --kinds sim,c --engine both --build $(BUILD_DIR)/tests $(COVERAGE_OPTIONS) || status=1; \
 	wait $$formal || status=1; cat $(BUILD_DIR)/ci_formal.log; \
 	for target in elab mutants; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
@@ -72,23 +73,12 @@ util:
 formal:
 	@$(RUN_TESTS) --kinds formal --build $(BUILD_DIR)/formal
 
-# Count coverage in the RTL only
-COVERAGE_SCOPE = $(BUILD_DIR)/coverage/scope.vlt
+# Line and branch coverage of the RTL, with the exclusions of COVERAGE_CONFIG
+COVERAGE_OPTIONS = --coverage $(BUILD_DIR)/coverage --coverage-min $(COVERAGE_MIN) \
+  $(addprefix --coverage-config ,$(COVERAGE_CONFIG))
 
 coverage:
-	@rm -rf $(BUILD_DIR)/coverage; mkdir -p $(BUILD_DIR)/coverage
-	@printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "*/dv/*"\n' > $(COVERAGE_SCOPE)
-	@$(RUN_TESTS) --kinds sim --build $(BUILD_DIR)/coverage/tests --coverage $(BUILD_DIR)/coverage/data \
-	  $(addprefix --coverage-config ,$(COVERAGE_SCOPE) $(COVERAGE_CONFIG))
-	@ls $(BUILD_DIR)/coverage/data/*.dat > /dev/null 2>&1 || { echo "FAIL  coverage  (no coverage data)"; exit 1; }
-	@verilator_coverage --write $(BUILD_DIR)/coverage/merged.dat $(BUILD_DIR)/coverage/data/*.dat
-	@verilator_coverage --write-info $(BUILD_DIR)/coverage/merged.info $(BUILD_DIR)/coverage/merged.dat
-	@verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(BUILD_DIR)/coverage/merged.dat \
-	  | tee $(BUILD_DIR)/coverage/summary.txt
-	@awk -v least=$(COVERAGE_MIN) '$$1 == "line" || $$1 == "branch" { share = $$3 + 0; \
-	  verdict = share >= least ? "PASS" : "FAIL"; failed += share < least; \
-	  printf "%s  coverage-%s  (%.1f%%, at least %d%%)\n", verdict, $$1, share, least } \
-	  END { exit failed > 0 }' $(BUILD_DIR)/coverage/summary.txt
+	@$(RUN_TESTS) --kinds sim --engine verilator --build $(BUILD_DIR)/coverage/tests $(COVERAGE_OPTIONS)
 
 synth:
 	@RTL_DIR=$(RTL_DIR) OUT_DIR=$(BUILD_DIR)/synth/$(TOP) $(SYNTH_RUN) $(TOP)

@@ -12,8 +12,8 @@ Targets
 ==================  ============================================================================
 Target              What it does
 ==================  ============================================================================
-``make ci``         ``lint``, ``test`` and ``formal`` (side by side), ``elab`` and ``mutants``,
-                    as continuous integration runs them
+``make ci``         ``lint``, the tests of ``test`` in both engines with coverage and ``formal``
+                    (side by side), ``elab`` and ``mutants``, as continuous integration runs them
 ``make lint``       Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``
 ``make test``       every ``sim`` and ``c`` test of the test list
 ``make elab``       the synthesis design check on every top: no latch, combinational loop,
@@ -22,8 +22,8 @@ Target              What it does
                     slack, cell count and worst paths
 ``make model``      builds the C reference model
 ``make formal``     every ``formal`` test of the test list
-``make coverage``   the ``sim`` tests in Verilator with line, branch and user coverage, merged,
-                    at least 90% of RTL lines and branches
+``make coverage``   every ``sim`` test in Verilator alone with coverage, merged and judged as in
+                    ``make ci``
 ``make mutants``    the mutants of the units in ``dv/mutants/enabled.list``
 ``make versions``   prints the version of every tool
 ``make clean``      removes ``build/``
@@ -88,12 +88,52 @@ To run some tests alone::
 Coverage
 --------
 
-``make coverage`` builds every ``sim`` test in Verilator with line, branch and user coverage and
-merges the results into ``build/coverage/merged.dat`` and ``merged.info``. Only RTL counts:
-testbench and checker files under ``dv/`` are left out. The target fails when line or branch
-coverage is below 90% (``COVERAGE_MIN``). Per-line counts are written to
-``build/coverage/annotated``. Exclusions go in ``dv/tests/coverage.vlt`` as ``coverage_off`` lines,
-each with a comment that gives its reason.
+``make ci`` runs every ``sim`` test in the simulator and in Verilator. The Verilator models are
+built with line, branch and user coverage, and each Verilator run writes its counts. The simulator
+runs start at once, and the Verilator runs of a testbench are queued as soon as its model is built,
+so that no worker waits for a build. A test passes when it passes in both. ``make coverage`` runs the same
+tests in Verilator alone.
+
+At the end of the run the counts are merged, and one line is printed for each figure::
+
+    PASS  coverage-line  (97.4%, at least 90%)
+    PASS  coverage-branch  (93.8%, at least 90%)
+    NOTE  coverage-points  (covergroup bins 19 of 19, cover properties 40 of 52, no target)
+
+Line and branch coverage must each reach 90% (``COVERAGE_MIN``) of the points in ``rtl/``. Branch
+points are the two ways through each ``if`` and each ``?:``. Line points are blocks of statements,
+``case`` items and the arms of ``else if`` chains. A point is reached when any instance of its
+module reached it in any test, whatever the parameter values of the instance. The
+``coverage-points`` line gives the bins of the core testbench's covergroup and the ``cover
+property`` statements of the bound checkers that were reached. It has no target and is not counted
+as a check.
+
+A figure under its target fails, unless ``coverage-line`` or ``coverage-branch`` is listed in
+``dv/tests/known_issues.list`` with its figure and reason. It is then reported as ``XFAIL``, as a
+listed test is. A test that fails in one engine only can be listed as ``NAME:verilator`` or
+``NAME:simulator``, so that its other run still counts. Coverage that cannot be judged fails: no
+counts, a ``verilator_coverage`` step that does not finish, a summary without the figure, or points
+in a file outside ``rtl/``. A test that fails in Verilator stops before it writes its counts, so
+its coverage is lost.
+
+The results go to ``build/coverage``:
+
+==================  ============================================================================
+File                Contents
+==================  ============================================================================
+``data/``           the counts of each Verilator run, ``NAME.dat``
+``instances.dat``   the counts merged by Verilator, each instance and parameter value apart
+``merged.dat``      the counts folded onto the source, which are judged, and ``merged.info`` in
+                    LCOV form
+``annotated/``      every source with its counts, lines never reached marked with ``%``
+``files.txt``       line and branch figures of each RTL file, lowest line coverage first
+``merge.log``       the ``verilator_coverage`` commands and their summary
+==================  ============================================================================
+
+Exclusions go in ``dv/tests/coverage.vlt`` as ``coverage_off`` lines, and each needs a comment
+above it that gives its reason. Only code that is not RTL, or that cannot be reached with the
+shipped parameters, may be excluded. A generate branch that no top elaborates has no points, so it
+needs no exclusion.
 
 Mutants
 -------

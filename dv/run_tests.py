@@ -3,8 +3,12 @@
 
 import argparse
 import concurrent.futures
+import glob
 import hashlib
+import math
 import os
+import queue
+import re
 import shlex
 import shutil
 import signal
@@ -125,7 +129,8 @@ def run_command(command, log, timeout, cwd=ROOT):
 
 
 def run_command_timed(command, log, timeout, cwd=ROOT):
-    """Run a command as run_command does, and return its exit status and the CPU seconds of its tree."""
+    """Run a command as run_command does; return its exit status, the CPU seconds of its tree and
+    the peak memory in kB of its largest process."""
     log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
     log.flush()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
@@ -135,12 +140,12 @@ def run_command_timed(command, log, timeout, cwd=ROOT):
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid:
             process.returncode = os.waitstatus_to_exitcode(status)
-            return process.returncode, usage.ru_utime + usage.ru_stime
+            return process.returncode, usage.ru_utime + usage.ru_stime, usage.ru_maxrss
         if time.monotonic() > deadline:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             log.write(f"\nwall-clock time-out after {timeout} s\n")
-            return None, 0.0
+            return None, 0.0, 0
         time.sleep(0.5)
 
 
@@ -273,17 +278,18 @@ def shared_model(test, bench, log, link_inputs, settings):
             say(f"building {bench.name} in Verilator")
             start = time.monotonic()
             with open(bench.model_log, "w") as model_log:
-                status, cpu_seconds = run_command_timed(command, model_log, settings.build_timeout)
+                status, cpu_seconds, peak_kb = run_command_timed(command, model_log, settings.build_timeout)
             seconds = time.monotonic() - start
             if status == 0:
                 bench.model = binary
-                say(f"built {bench.name} in Verilator ({seconds:.1f} s, {cpu_seconds:.0f} s of CPU)")
+                say(f"built {bench.name} in Verilator ({seconds:.1f} s, {cpu_seconds:.0f} s of CPU, "
+                    f"largest process {peak_kb / 1048576:.2f} GB)")
             else:
                 bench.model = "timeout" if status is None else "build"
                 say(f"Verilator build of {bench.name} failed ({bench.model}, {seconds:.1f} s, "
                     f"log {os.path.relpath(bench.model_log, ROOT)})")
             with open(os.path.join(bench.folder, "build_seconds"), "w") as handle:
-                handle.write(f"{seconds:.1f} {cpu_seconds:.1f}\n")
+                handle.write(f"{seconds:.1f} {cpu_seconds:.1f} {peak_kb}\n")
             bench.model_done = True
     log.write(f"Verilator model of {bench.name}, log {os.path.relpath(bench.model_log, ROOT)}\n")
     if bench.model in ("timeout", "build"):
@@ -364,7 +370,9 @@ def prepare_sim(test, settings):
     test.file_list = next(word for word in test.sources if word.endswith(".f"))
     test.options.setdefault("top", os.path.splitext(os.path.basename(test.file_list))[0])
     test.engines = test.options.get("engines", "simulator").split(",")
-    if settings.engine != "listed":
+    if settings.engine == "both":
+        test.engines = ["simulator", "verilator"]
+    elif settings.engine != "listed":
         test.engines = [settings.engine]
 
 
@@ -379,7 +387,7 @@ def prebuild(test, settings):
             shared_model(test, bench, log, built[0], settings)
 
 
-def run_sim(test, work, log, timeout, settings):
+def run_sim(test, work, log, timeout, settings, engines=None):
     if not os.path.exists(os.path.join(ROOT, test.file_list)):
         log.write(f"{test.file_list} not found\n")
         return "build"
@@ -391,7 +399,7 @@ def run_sim(test, work, log, timeout, settings):
         return "build"
     link_inputs, dpi_libraries = built
     verdict = "pass"
-    for engine in test.engines:
+    for engine in engines or test.engines:
         start = time.monotonic()
         if engine == "simulator":
             verdict = run_sim_simulator(test, work, log, timeout, dpi_libraries, settings.sim_command)
@@ -428,26 +436,167 @@ def run_formal(test, work, log, timeout, settings):
 RUNNERS = {"sim": run_sim, "c": run_c, "formal": run_formal}
 
 
-def run_test(test, settings):
+def run_test(test, settings, engines=None, log_name="test.log"):
+    """Run a test, or the part of a sim test that runs in the given engines, in its own folder.
+
+    Return its verdict, seconds, log and the engine that failed it, if any."""
     work = os.path.join(settings.build, test.name)
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    log_path = os.path.join(work, "test.log")
+    log_path = os.path.join(work, log_name)
     timeout = float(test.options.get("timeout", settings.timeout))
     start = time.monotonic()
+    failed_engine = None
     with open(log_path, "w") as log:
         try:
-            verdict = RUNNERS[test.kind](test, work, log, timeout, settings)
+            if test.kind == "sim":
+                verdict = "pass"
+                for engine in engines or test.engines:
+                    verdict = run_sim(test, work, log, timeout, settings, [engine])
+                    if verdict != "pass":
+                        failed_engine = engine
+                        break
+            else:
+                verdict = RUNNERS[test.kind](test, work, log, timeout, settings)
         except OSError as error:
             log.write(f"cannot run: {error}\n")
             verdict = "build"
-    return verdict, time.monotonic() - start, log_path
+    return verdict, time.monotonic() - start, log_path, failed_engine
 
 
 def log_tail(path, count):
     with open(path, errors="replace") as handle:
         lines = handle.read().splitlines()[-count:]
     return "\n".join("      " + line for line in lines)
+
+
+COVERAGE_FIGURE = re.compile(r"^\s*(\w+)\s*:\s*[0-9.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
+
+
+def coverage_points(path):
+    """Yield the file, type and count of each point of a coverage data file."""
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line.rstrip("\n").rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
+            yield fields.get("f", ""), fields.get("t", ""), int(count)
+
+
+def fold_instances(merged, folded):
+    """Key each point by its source alone: drop its instance, and the parameter values from its module."""
+    with open(merged, errors="replace") as source, open(folded, "w") as target:
+        for line in source:
+            line = re.sub("(\x01page\x02v_\\w+/\\w+?)__\\w+", "\\1", line)
+            target.write(re.sub("\x01h\x02[^\x01']*", "", line))
+
+
+def coverage_files(merged, table):
+    """Write the line and branch figures of each file, lowest line share first; return files outside rtl/."""
+    counts = {}
+    for name, kind, count in coverage_points(merged):
+        if kind in ("line", "branch"):
+            name = os.path.relpath(os.path.join(ROOT, name), ROOT)
+            hits = counts.setdefault(name, {"line": [0, 0], "branch": [0, 0]})[kind]
+            hits[0] += count > 0
+            hits[1] += 1
+    share = lambda hits: hits[0] / hits[1] if hits[1] else 1.0
+    with open(table, "w") as handle:
+        handle.write("# file, lines hit of points, branches hit of points\n")
+        for name in sorted(counts, key=lambda name: (share(counts[name]["line"]), name)):
+            line, branch = counts[name]["line"], counts[name]["branch"]
+            handle.write(f"{name}\t{100 * share(line):.1f}%\t{line[0]}/{line[1]}"
+                         f"\t{100 * share(branch):.1f}%\t{branch[0]}/{branch[1]}\n")
+    return sorted(name for name in counts if not name.startswith("rtl" + os.sep))
+
+
+def report_coverage(settings, known):
+    """Merge the coverage data of every run and judge line and branch coverage.
+
+    Return the counts of passed, failed and known failed checks."""
+    folder = settings.coverage["folder"]
+    merged = os.path.join(folder, "merged.dat")
+    annotated = os.path.join(folder, "annotated")
+    log_path = os.path.join(folder, "merge.log")
+    log_name = os.path.relpath(log_path, ROOT)
+    data = sorted(glob.glob(os.path.join(settings.coverage["dir"], "*.dat")))
+    if not data:
+        say("FAIL  coverage  (no coverage data)")
+        return 0, 1, 0
+
+    # Merge the runs, fold every instance and parameter value of a module onto its source, and
+    # write the LCOV file and the annotated sources. Verilator keeps each testbench's instances
+    # and each parameter value apart, which would count a line once for each of them.
+    instances = os.path.join(folder, "instances.dat")
+    folded = os.path.join(folder, "folded.dat")
+    shutil.rmtree(annotated, ignore_errors=True)
+    steps = (["verilator_coverage", "--write", instances, *data],
+             None,
+             ["verilator_coverage", "--write", merged, folded],
+             ["verilator_coverage", "--write-info", os.path.join(folder, "merged.info"), merged],
+             ["verilator_coverage", "--annotate-min", "1", "--annotate", annotated, merged])
+    with open(log_path, "w") as log:
+        for command in steps:
+            try:
+                if command is None:
+                    fold_instances(instances, folded)
+                    continue
+                status = run_command(command, log, settings.timeout)
+            except OSError as error:
+                log.write(f"cannot run: {error}\n")
+                status = None
+            if status != 0:
+                say(f"FAIL  coverage  (verilator_coverage did not finish, log {log_name})")
+                return 0, 1, 0
+    say(f"merged {len(data)} coverage files into {os.path.relpath(merged, ROOT)}")
+
+    # Read the figures of the summary
+    figures = {}
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            match = COVERAGE_FIGURE.match(line)
+            if match:
+                figures[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    outside = coverage_files(merged, os.path.join(folder, "files.txt"))
+    if outside:
+        say(f"FAIL  coverage  (points outside rtl/ in {', '.join(outside[:5])}; "
+            f"exclude them in the coverage configuration)")
+        return 0, 1, 0
+
+    # Judge line and branch coverage
+    passed = failed = known_failed = 0
+    for kind in ("line", "branch"):
+        name = f"coverage-{kind}"
+        hit, total = figures.get(kind, (0, 0))
+        if total == 0:
+            say(f"FAIL  {name}  (no {kind} figure in the summary, log {log_name})")
+            failed += 1
+            continue
+        share = 100.0 * hit / total
+        shown = round(share, 1)
+        # Round a miss down, so that it never shows as the target itself
+        if share < settings.coverage_min and shown >= settings.coverage_min:
+            shown = math.floor(share * 10) / 10
+        figure = f"{shown:.1f}%, at least {settings.coverage_min:g}%"
+        if share >= settings.coverage_min:
+            passed += 1
+            if name in known:
+                say(f"XPASS {name}  ({figure}, listed as a known issue but passes)")
+            else:
+                say(f"PASS  {name}  ({figure})")
+        elif name in known:
+            known_failed += 1
+            say(f"XFAIL {name}  ({figure}, known issue: {known[name]})")
+        else:
+            failed += 1
+            say(f"FAIL  {name}  ({figure}, {hit} of {total} points, annotated sources in "
+                f"{os.path.relpath(annotated, ROOT)})")
+
+    # Give the cover points as a figure
+    points = [f"{label} {figures[kind][0]} of {figures[kind][1]}"
+              for kind, label in (("covergroup", "covergroup bins"), ("user", "cover properties"))
+              if kind in figures]
+    say(f"NOTE  coverage-points  ({', '.join(points) or 'none counted'}, no target)")
+    return passed, failed, known_failed
 
 
 def default_jobs():
@@ -474,11 +623,15 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds a test")
     parser.add_argument("--build-timeout", type=float, default=1800,
                         help="wall-clock seconds for the Verilator build of one testbench")
-    parser.add_argument("--engine", choices=("listed", "simulator", "verilator"),
+    parser.add_argument("--engine", choices=("listed", "simulator", "verilator", "both"),
                         default=os.environ.get("TEST_ENGINE", "listed"),
-                        help="engines of the sim tests: as listed, or one for all (TEST_ENGINE)")
-    parser.add_argument("--coverage", help="folder for Verilator coverage data")
-    parser.add_argument("--coverage-config", action="append", default=[])
+                        help="engines of the sim tests: as listed, one for all, or both for all (TEST_ENGINE)")
+    parser.add_argument("--coverage", help="folder for Verilator coverage: the data of each run, "
+                        "the merged data and the annotated sources")
+    parser.add_argument("--coverage-config", action="append", default=[],
+                        help="Verilator configuration file of the coverage build, such as its exclusions")
+    parser.add_argument("--coverage-min", type=float, default=90,
+                        help="least share of lines and of branches, in percent")
     parser.add_argument("--sim-command", default=os.path.join(ROOT, "tools", "sim.sh"))
     parser.add_argument("--results", help="file for one 'name verdict' line a test")
     settings = parser.parse_args()
@@ -486,10 +639,13 @@ def main():
     os.chdir(ROOT)
     settings.build = os.path.abspath(settings.build)
     if settings.coverage:
-        settings.engine = "verilator"
-        settings.coverage = {"dir": os.path.abspath(settings.coverage),
+        if settings.engine == "listed":
+            settings.engine = "verilator"
+        folder = os.path.abspath(settings.coverage)
+        settings.coverage = {"folder": folder, "dir": os.path.join(folder, "data"),
                              "configs": [os.path.abspath(path) for path in settings.coverage_config]}
-        os.makedirs(settings.coverage["dir"], exist_ok=True)
+        shutil.rmtree(settings.coverage["dir"], ignore_errors=True)
+        os.makedirs(settings.coverage["dir"])
 
     # Read the lists
     tests, problems = read_tests(settings.list)
@@ -509,46 +665,100 @@ def main():
         problems.append(f"build of {folder}")
         say(f"FAIL  build of {folder}")
 
-    # Start each Verilator build at once, beside the tests
+    # Name the Verilator model of each testbench
     for test in selected:
         if test.kind == "sim":
             prepare_sim(test, settings)
-    first_of_bench = {}
+    benches = {}
     for test in selected:
         if test.kind == "sim" and "verilator" in test.engines:
-            first_of_bench.setdefault((test.file_list, test.options["top"], tuple(test.sources)), test)
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(first_of_bench)))
-    for test in first_of_bench.values():
-        builders.submit(prebuild, test, settings)
+            benches.setdefault((test.file_list, test.options["top"], tuple(test.sources)), []).append(test)
 
-    # Run the tests
+    # Queue every test, and with both engines only its simulator part
+    outcomes = queue.Queue()
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, settings.jobs))
+
+    def submit(test, engines, log_name):
+        future = pool.submit(run_test, test, settings, engines, log_name)
+        future.add_done_callback(lambda done: outcomes.put((test, engines, done)))
+
+    parts = {}
+    for test in selected:
+        work = os.path.join(settings.build, test.name)
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        if test.kind == "sim" and settings.engine == "both":
+            parts[test.name] = 2
+            submit(test, ["simulator"], "test.log")
+        else:
+            parts[test.name] = 1
+            submit(test, None, "test.log")
+
+    # Build each Verilator model beside the tests, then queue the Verilator parts that wait for it.
+    # Queueing them only once their model exists keeps every worker on simulator runs meanwhile.
+    def build_then_queue(tests):
+        try:
+            prebuild(tests[0], settings)
+        finally:
+            if settings.engine == "both":
+                for test in tests:
+                    submit(test, ["verilator"], "verilator.log")
+
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(benches)))
+    for tests in benches.values():
+        builders.submit(build_then_queue, tests)
+
+    # Report each test once all its parts are in
     passed = 0
     failed = len(problems)
     known_failed = 0
     verdicts = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, settings.jobs)) as pool:
-        futures = {pool.submit(run_test, test, settings): test for test in selected}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            verdict, seconds, log_path = future.result()
-            verdicts.append((test.name, verdict))
-            log_name = os.path.relpath(log_path, ROOT)
-            if test.name in known:
-                if verdict == "pass":
-                    passed += 1
-                    say(f"XPASS {test.name}  ({seconds:.1f} s, listed as a known issue but passes)")
-                else:
-                    known_failed += 1
-                    say(f"XFAIL {test.name}  ({verdict}, {seconds:.1f} s, known issue: {known[test.name]})")
-            elif verdict == "pass":
-                passed += 1
-                say(f"PASS  {test.name}  ({seconds:.1f} s)")
+    finished = {}
+    for _ in range(sum(parts.values())):
+        test, engines, future = outcomes.get()
+        finished.setdefault(test.name, []).append((engines, *future.result()))
+        if len(finished[test.name]) < parts[test.name]:
+            continue
+
+        # A failure is known when the test, or the test in the engine that failed it, is listed
+        runs = sorted(finished.pop(test.name), key=lambda run: run[0] != ["simulator"])
+        failing = [run for run in runs if run[1] != "pass"]
+        verdict = failing[0][1] if failing else "pass"
+        log_name = os.path.relpath((failing or runs)[0][3], ROOT)
+        keys = [test.name] + [f"{test.name}:{run[4]}" for run in failing if run[4]]
+        reasons = [known[key] for key in keys if key in known]
+        listed = test.name in known or any(key.startswith(test.name + ":") for key in known)
+        unknown = [run for run in failing if test.name not in known and f"{test.name}:{run[4]}" not in known]
+        if len(runs) == 1:
+            timing = f"{runs[0][2]:.1f} s"
+        else:
+            timing = ", ".join(f"{run[0][0]} {run[2]:.1f} s" for run in runs)
+        several = test.kind == "sim" and len(test.engines) > 1
+        engine_text = f" in {failing[0][4]}" if failing and failing[0][4] and several else ""
+        verdicts.append((test.name, verdict))
+        if not failing:
+            passed += 1
+            if listed:
+                say(f"XPASS {test.name}  ({timing}, listed as a known issue but passes)")
             else:
-                failed += 1
-                say(f"FAIL  {test.name}  ({verdict}, {seconds:.1f} s, log {log_name})\n"
-                    + log_tail(log_path, 15))
+                say(f"PASS  {test.name}  ({timing})")
+        elif not unknown:
+            known_failed += 1
+            say(f"XFAIL {test.name}  ({verdict}{engine_text}, {timing}, known issue: {'; '.join(reasons)})")
+        else:
+            failed += 1
+            say(f"FAIL  {test.name}  ({verdict}{engine_text}, {timing}, log {log_name})\n"
+                + log_tail(os.path.join(ROOT, log_name), 15))
 
     builders.shutdown(wait=True)
+    pool.shutdown(wait=True)
+
+    # Merge and judge the coverage of the Verilator runs
+    if settings.coverage:
+        counts = report_coverage(settings, known)
+        passed += counts[0]
+        failed += counts[1]
+        known_failed += counts[2]
 
     # Record and sum up
     if settings.results:
