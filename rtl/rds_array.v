@@ -28,6 +28,12 @@ module rds_array (
   localparam integer AW = `RDS_TB_ADDR_W;
   localparam integer L1 = PES / 4;
   localparam integer L2 = PES / 16;
+  localparam integer GROUPS = 8;
+  localparam integer GROUP_PES = PES / GROUPS;
+  localparam integer GAP_W = `RDS_GAP_W;
+  localparam integer LANE_W = `RDS_LANE_W;
+  localparam integer ROW_W = `RDS_PROF_ROW_W;
+  localparam integer SYM_W = `RDS_SYM_W;
 
   // Group geometry
   reg [PW-1:0] pos_mask;
@@ -60,15 +66,6 @@ module rds_array (
   reg b_real_reg;
   reg [`RDS_DIAG_W-1:0] b_d_reg;
   reg [`RDS_RED_W-1:0] b_red_reg;
-  reg [1:0] b_mode_reg;
-  reg [`RDS_GAP_W-1:0] b_q1_reg;
-  reg [`RDS_GAP_W-1:0] b_e1_reg;
-  reg [`RDS_GAP_W-1:0] b_q2_reg;
-  reg [`RDS_GAP_W-1:0] b_e2_reg;
-  reg signed [`RDS_LANE_W-1:0] b_bnd_lane_reg;
-  reg signed [SW-1:0] b_bnd_score_reg;
-  reg [`RDS_PROF_ROW_W-1:0] b_prow_reg;
-  reg [`RDS_SYM_W-1:0] b_tsym_reg;
   reg b_tbw_reg;
   reg [AW-1:0] b_tba_reg;
   always @(posedge clk) begin
@@ -83,18 +80,41 @@ module rds_array (
       b_red_reg   <= cmd_reg[`RDS_CMD_RED];
       b_tbw_reg   <= cmd_valid_reg && cmd_reg[`RDS_CMD_TBW];
     end
-    b_d_reg <= cmd_reg[`RDS_CMD_D];
+    b_d_reg   <= cmd_reg[`RDS_CMD_D];
     b_tba_reg <= cmd_reg[`RDS_CMD_TBA];
-    b_mode_reg <= cmd_reg[`RDS_CMD_MODE];
-    b_q1_reg <= cmd_reg[`RDS_CMD_Q1];
-    b_e1_reg <= cmd_reg[`RDS_CMD_E1];
-    b_q2_reg <= cmd_reg[`RDS_CMD_Q2];
-    b_e2_reg <= cmd_reg[`RDS_CMD_E2];
-    b_bnd_lane_reg <= cmd_reg[`RDS_CMD_BND_LANE];
-    b_bnd_score_reg <= cmd_reg[`RDS_CMD_BND_SCORE];
-    b_prow_reg <= cmd_reg[`RDS_CMD_PROW];
-    b_tsym_reg <= cmd_reg[`RDS_CMD_TSYM];
   end
+
+  // Broadcast to the PEs
+  // One register drove 128 kept PE inputs through one small inverter, which
+  // synthesis did not buffer. Fields with up to two loads in a PE get a copy
+  // for each group of eight PEs, and the gaps and boundary lane, with up to 15,
+  // a copy in each PE. The copies carry keep, so that synthesis does not join
+  // them again.
+  wire [GROUPS*2-1:0] mode_copies;
+  wire [GROUPS*SW-1:0] bnd_score_copies;
+  wire [GROUPS*ROW_W-1:0] prow_copies;
+  wire [GROUPS*SYM_W-1:0] tsym_copies;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_copy
+      (* keep *) reg [1:0] b_mode_reg;
+      (* keep *) reg [SW-1:0] b_bnd_score_reg;
+      (* keep *) reg [ROW_W-1:0] b_prow_reg;
+      (* keep *) reg [SYM_W-1:0] b_tsym_reg;
+      always @(posedge clk) begin
+        b_mode_reg <= cmd_reg[`RDS_CMD_MODE];
+        b_bnd_score_reg <= cmd_reg[`RDS_CMD_BND_SCORE];
+        b_prow_reg <= cmd_reg[`RDS_CMD_PROW];
+        b_tsym_reg <= cmd_reg[`RDS_CMD_TSYM];
+      end
+
+      assign mode_copies[group*2+:2] = b_mode_reg;
+      assign bnd_score_copies[group*SW+:SW] = b_bnd_score_reg;
+      assign prow_copies[group*ROW_W+:ROW_W] = b_prow_reg;
+      assign tsym_copies[group*SYM_W+:SYM_W] = b_tsym_reg;
+    end
+  endgenerate
 
   // Sample stage, one cycle behind the cells
   reg c_valid_reg;
@@ -145,6 +165,8 @@ module rds_array (
   wire [PES-1:0] diag_ok_next;
   wire [PES-1:0] load_next;
   wire [PES-1:0] inject_next;
+  wire [PES*4*GAP_W-1:0] gaps_copies;
+  wire [PES*LANE_W-1:0] bnd_lane_copies;
   assign ring[0] = ring_i;
 
   // Register the per-PE controls. The advance bits are one register per PE, so
@@ -180,6 +202,7 @@ module rds_array (
   generate
     for (k = 0; k < PES; k = k + 1) begin : g_pe
       localparam [5:0] INDEX = k;
+      localparam integer GROUP = k / GROUP_PES;
       wire [PW-1:0] group_pos = {position_i, INDEX} & pos_mask;
 
       // Decode the cell of the next cycle
@@ -205,25 +228,38 @@ module rds_array (
       assign load_next[k] = cmd_reg[`RDS_CMD_LOAD] && (group_pos == cmd_load_pos);
       assign inject_next[k] = cmd_reg[`RDS_CMD_INJ] && (group_pos == cmd_inj_pos);
 
+      // Copy the gaps and boundary lane for this PE
+      (* keep *)reg [4*GAP_W-1:0] b_gaps_reg;
+      (* keep *)reg [ LANE_W-1:0] b_bnd_lane_reg;
+      always @(posedge clk) begin
+        b_gaps_reg <= {
+          cmd_reg[`RDS_CMD_E2], cmd_reg[`RDS_CMD_Q2], cmd_reg[`RDS_CMD_E1], cmd_reg[`RDS_CMD_Q1]
+        };
+        b_bnd_lane_reg <= cmd_reg[`RDS_CMD_BND_LANE];
+      end
+
+      assign gaps_copies[k*4*GAP_W+:4*GAP_W]   = b_gaps_reg;
+      assign bnd_lane_copies[k*LANE_W+:LANE_W] = b_bnd_lane_reg;
+
       rds_pe u_pe (
           .clk          (clk),
           .rst_n        (rst_n),
-          .mode_i       (b_mode_reg),
-          .gap_q1_i     (b_q1_reg),
-          .gap_e1_i     (b_e1_reg),
-          .gap_q2_i     (b_q2_reg),
-          .gap_e2_i     (b_e2_reg),
+          .mode_i       (mode_copies[GROUP*2+:2]),
+          .gap_q1_i     (gaps_copies[(4*k+0)*GAP_W+:GAP_W]),
+          .gap_e1_i     (gaps_copies[(4*k+1)*GAP_W+:GAP_W]),
+          .gap_q2_i     (gaps_copies[(4*k+2)*GAP_W+:GAP_W]),
+          .gap_e2_i     (gaps_copies[(4*k+3)*GAP_W+:GAP_W]),
           .advance_i    (advance_reg[k]),
           .cell_kind_i  (kind_reg[2*k+:2]),
           .up_ok_i      (up_ok_reg[k]),
           .left_ok_i    (left_ok_reg[k]),
           .diag_ok_i    (diag_ok_reg[k]),
-          .bnd_lane_i   (b_bnd_lane_reg),
-          .bnd_score_i  (b_bnd_score_reg),
+          .bnd_lane_i   (bnd_lane_copies[k*LANE_W+:LANE_W]),
+          .bnd_score_i  (bnd_score_copies[GROUP*SW+:SW]),
           .load_row_i   (load_reg[k]),
-          .prow_i       (b_prow_reg),
+          .prow_i       (prow_copies[GROUP*ROW_W+:ROW_W]),
           .inject_t_i   (inject_reg[k]),
-          .tsym_i       (b_tsym_reg),
+          .tsym_i       (tsym_copies[GROUP*SYM_W+:SYM_W]),
           .ring_i       (ring[k]),
           .ring_o       (ring[k+1]),
           .score_o      (pe_score[k*SW+:SW]),

@@ -44,9 +44,9 @@ module rds_trap (
     input wire [           `RDS_NUM_QUEUES-1:0] clear_i,
 
     // Halts, to the queues
-    output reg  [                 `RDS_NUM_QUEUES-1:0] halt_o,
-    output reg  [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_index_o,
-    output reg  [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_o,
+    output wire [                 `RDS_NUM_QUEUES-1:0] halt_o,
+    output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_index_o,
+    output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halted_o,
     output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_squash_seq_o,
@@ -56,7 +56,7 @@ module rds_trap (
     output wire [`RDS_NUM_QUEUES*`RDS_AXIL_DATA_W-1:0] trap_score_o,
 
     // Trap count, to the register slave
-    output wire [                `RDS_AXIL_DATA_W-1:0] stat_traps_o
+    output wire [`RDS_AXIL_DATA_W-1:0] stat_traps_o
 );
 
   localparam integer QUEUES = `RDS_NUM_QUEUES;
@@ -103,7 +103,7 @@ module rds_trap (
   reg [QUEUES*IDX_W-1:0] seq_next;
   reg [QUEUES*SCORE_W-1:0] score_reg;
   reg [QUEUES*SCORE_W-1:0] score_next;
-  reg [QUEUES-1:0] halts_reg;
+  reg [QUEUES-1:0] halt_reg;
   reg [DATA_W-1:0] stat_traps_reg;
   reg [DATA_W-1:0] stat_traps_next;
 
@@ -187,6 +187,10 @@ module rds_trap (
   end
 
   // Decide each queue's halt
+  // The queues see a halt one cycle later, from halt_reg, index_reg and
+  // squash_from_reg, to keep the commit compare off their FETCH registers.
+  reg [QUEUES-1:0] halt;
+  reg [QUEUES*IDX_W-1:0] halt_seq;
   reg [QUEUES-1:0] leave;
   reg [QUEUES-1:0] record_failed;
   reg disp_take;
@@ -205,9 +209,8 @@ module rds_trap (
     last_d_next      = last_d_reg;
     seq_next         = seq_reg;
     score_next       = score_reg;
-    halt_o           = {QUEUES{1'b0}};
-    halt_index_o     = {(QUEUES * IDX_W) {1'b0}};
-    halt_seq_o       = {(QUEUES * IDX_W) {1'b0}};
+    halt             = {QUEUES{1'b0}};
+    halt_seq         = {(QUEUES * IDX_W) {1'b0}};
     leave            = {QUEUES{1'b0}};
     record_failed    = {QUEUES{1'b0}};
     disp_take        = 1'b0;
@@ -225,8 +228,7 @@ module rds_trap (
 
       // Halt on a dispatch fault, before anti-diagonal 0
       if (disp_take) begin
-        halt_index_o[q*IDX_W+:IDX_W] = disp_index[q*IDX_W+:IDX_W];
-        halt_seq_o[q*IDX_W+:IDX_W] = disp_seq[q*IDX_W+:IDX_W] + 1'b1;
+        halt_seq[q*IDX_W+:IDX_W] = disp_seq[q*IDX_W+:IDX_W] + 1'b1;
         cause_next[q*CAUSE_W+:CAUSE_W] = disp_cause[q*CAUSE_W+:CAUSE_W];
         last_ok_next[q] = 1'b0;
         index_next[q*IDX_W+:IDX_W] = disp_index[q*IDX_W+:IDX_W];
@@ -238,8 +240,7 @@ module rds_trap (
       // Halt on a commit, which wins because a started job is older than one
       // in dispatch
       if (commit_take) begin
-        halt_index_o[q*IDX_W+:IDX_W] = commit_index[q*IDX_W+:IDX_W];
-        halt_seq_o[q*IDX_W+:IDX_W] = commit_seq[q*IDX_W+:IDX_W] + 1'b1;
+        halt_seq[q*IDX_W+:IDX_W] = commit_seq[q*IDX_W+:IDX_W] + 1'b1;
         cause_next[q*CAUSE_W+:CAUSE_W] = commit_cause[q*CAUSE_W+:CAUSE_W];
         last_ok_next[q] = commit_last_ok[q];
         index_next[q*IDX_W+:IDX_W] = commit_index[q*IDX_W+:IDX_W];
@@ -251,8 +252,7 @@ module rds_trap (
       // Halt on a failed completion record, whose job is always the oldest
       // The record keeps its slot, so the squash starts at it.
       if (fail_take) begin
-        halt_index_o[q*IDX_W+:IDX_W] = done_index_i;
-        halt_seq_o[q*IDX_W+:IDX_W] = done_seq_i;
+        halt_seq[q*IDX_W+:IDX_W] = done_seq_i;
         cause_next[q*CAUSE_W+:CAUSE_W] =
             (done_cause_i == `RDS_CAUSE_NONE) ? `RDS_CAUSE_AXI_WRITE : done_cause_i;
         last_ok_next[q] = done_last_ok_i;
@@ -264,16 +264,16 @@ module rds_trap (
 
       // Enter halting and squash from one past the job, or from a failed slot
       if (disp_take || commit_take || fail_take) begin
-        halt_o[q] = 1'b1;
+        halt[q] = 1'b1;
         halting_next[q] = 1'b1;
         halted_next[q] = 1'b0;
         failed_next[q] = fail_take;
-        squash_from_next[q*IDX_W+:IDX_W] = halt_seq_o[q*IDX_W+:IDX_W];
+        squash_from_next[q*IDX_W+:IDX_W] = halt_seq[q*IDX_W+:IDX_W];
       end
 
       // Enter halted once the trap record is visible and the squashed jobs
       // have left
-      if (halting_reg[q] && !halt_o[q] && !busy_i[q] && !record_wait_i[q]) begin
+      if (halting_reg[q] && !halt[q] && !busy_i[q] && !record_wait_i[q]) begin
         leave[q] = 1'b1;
         halting_next[q] = 1'b0;
         halted_next[q] = 1'b1;
@@ -298,21 +298,19 @@ module rds_trap (
   end
 
   // Count the halts
-  // They are counted one cycle late, from a register, to keep the adder off
-  // the path through the commit arbitration.
   reg [COUNT_W-1:0] halt_count;
   integer h;
   always @* begin
     halt_count = {COUNT_W{1'b0}};
     for (h = 0; h < QUEUES; h = h + 1) begin
-      halt_count = halt_count + {{(COUNT_W - 1) {1'b0}}, halts_reg[h]};
+      halt_count = halt_count + {{(COUNT_W - 1) {1'b0}}, halt_reg[h]};
     end
     stat_traps_next = stat_traps_reg + {{(DATA_W - COUNT_W) {1'b0}}, halt_count};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      halts_reg       <= {QUEUES{1'b0}};
+      halt_reg        <= {QUEUES{1'b0}};
       stat_traps_reg  <= {DATA_W{1'b0}};
       halting_reg     <= {QUEUES{1'b0}};
       halted_reg      <= {QUEUES{1'b0}};
@@ -325,7 +323,7 @@ module rds_trap (
       seq_reg         <= {(QUEUES * IDX_W) {1'b0}};
       score_reg       <= {(QUEUES * SCORE_W) {1'b0}};
     end else begin
-      halts_reg       <= halt_o;
+      halt_reg        <= halt;
       stat_traps_reg  <= stat_traps_next;
       halting_reg     <= halting_next;
       halted_reg      <= halted_next;
@@ -359,6 +357,11 @@ module rds_trap (
   endgenerate
 
   // Outputs
+  // A halt always loads index_reg and squash_from_reg with its index and
+  // squash start, so they serve as the halt's index and sequence number.
+  assign halt_o = halt_reg;
+  assign halt_index_o = index_reg;
+  assign halt_seq_o = squash_from_reg;
   assign halting_o = halting_reg;
   assign halted_o = halted_reg;
   assign halt_squash_seq_o = squash_from_reg;

@@ -4,7 +4,8 @@
 `include "rds_core_defs.vh"
 
 module rds_array_chk #(
-    parameter int PES = `RDS_ARRAY_PES
+    parameter int PES = `RDS_ARRAY_PES,
+    parameter int GROUPS = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -21,7 +22,13 @@ module rds_array_chk #(
     input logic               dir_valid_o,
     input logic               dir_we_o,
     input logic [  PES-1:0]   pe_dir_valid,
-    input logic [`RDS_PRT_W-1:0] part_o
+    input logic [`RDS_PRT_W-1:0] part_o,
+    input logic [GROUPS*2-1:0] mode_copies,
+    input logic [GROUPS*`RDS_SCORE_W-1:0] bnd_score_copies,
+    input logic [GROUPS*`RDS_PROF_ROW_W-1:0] prow_copies,
+    input logic [GROUPS*`RDS_SYM_W-1:0] tsym_copies,
+    input logic [PES*4*`RDS_GAP_W-1:0] gaps_copies,
+    input logic [PES*`RDS_LANE_W-1:0] bnd_lane_copies
 );
 
   // Count PEs holding one cell kind
@@ -89,6 +96,29 @@ module rds_array_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && part_o[`RDS_PRT_VALID] |-> int'(part_o[`RDS_PRT_COUNT]) <= PES);
 
+  // Every PE gets the same broadcast from its own copy
+  // Fields that a command leaves unknown must stay alike too, so the compares
+  // are four-state.
+  for (genvar g = 1; g < GROUPS; g++) begin : g_group_copy
+    p_group_copies_agree :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && b_valid_reg |->
+        mode_copies[g*2+:2] === mode_copies[1:0] &&
+        bnd_score_copies[g*`RDS_SCORE_W+:`RDS_SCORE_W] === bnd_score_copies[`RDS_SCORE_W-1:0] &&
+        prow_copies[g*`RDS_PROF_ROW_W+:`RDS_PROF_ROW_W] === prow_copies[`RDS_PROF_ROW_W-1:0] &&
+        tsym_copies[g*`RDS_SYM_W+:`RDS_SYM_W] === tsym_copies[`RDS_SYM_W-1:0])
+    else $error("rds_array: broadcast copy of group %0d differs from group 0", g);
+  end
+
+  for (genvar k = 1; k < PES; k++) begin : g_pe_copy
+    p_pe_copies_agree :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && b_valid_reg |->
+        gaps_copies[k*4*`RDS_GAP_W+:4*`RDS_GAP_W] === gaps_copies[4*`RDS_GAP_W-1:0] &&
+        bnd_lane_copies[k*`RDS_LANE_W+:`RDS_LANE_W] === bnd_lane_copies[`RDS_LANE_W-1:0])
+    else $error("rds_array: gap or lane copy of PE %0d differs from PE 0", k);
+  end
+
 endmodule
 
 bind rds_array rds_array_chk u_rds_array_chk (
@@ -107,5 +137,11 @@ bind rds_array rds_array_chk u_rds_array_chk (
     .dir_valid_o  (dir_valid_o),
     .dir_we_o     (dir_we_o),
     .pe_dir_valid (pe_dir_valid),
-    .part_o       (part_o)
+    .part_o       (part_o),
+    .mode_copies  (mode_copies),
+    .bnd_score_copies(bnd_score_copies),
+    .prow_copies  (prow_copies),
+    .tsym_copies  (tsym_copies),
+    .gaps_copies  (gaps_copies),
+    .bnd_lane_copies(bnd_lane_copies)
 );

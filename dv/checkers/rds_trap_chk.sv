@@ -17,6 +17,8 @@ module rds_trap_chk (
     input logic [               `RDS_NUM_QUEUES-1:0] record_wait_i,
     input logic [               `RDS_NUM_QUEUES-1:0] release_i,
     input logic [               `RDS_NUM_QUEUES-1:0] clear_i,
+    input logic [               `RDS_NUM_QUEUES-1:0] halt,
+    input logic [    `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq,
     input logic [               `RDS_NUM_QUEUES-1:0] halt_o,
     input logic [    `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_o,
     input logic [               `RDS_NUM_QUEUES-1:0] irq_o,
@@ -116,12 +118,12 @@ module rds_trap_chk (
 
     // Faults come only for jobs in flight
     a_halt_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) rst_n && halt_o[q] |-> busy_i[q])
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && halt[q] |-> busy_i[q])
     else $error("rds_trap: queue %0d halts with no job in flight", q);
 
     // One trap per queue until resume, skip or reset
     a_one_trap :
-    assert property (@(posedge clk) disable iff (!rst_n) rst_n && halted_reg[q] |-> !halt_o[q])
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && halted_reg[q] |-> !halt[q])
     else $error("rds_trap: queue %0d traps again while halted", q);
 
     a_halted_held :
@@ -142,16 +144,16 @@ module rds_trap_chk (
     // No squash of an older job: a second halt moves the squash start back only
     a_no_squash_older :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && halting_reg[q] && halt_o[q] |->
+      rst_n && halting_reg[q] && halt[q] |->
         not_younger(
-        halt_seq_o[q*IDX_W+:IDX_W], squash_from
+        halt_seq[q*IDX_W+:IDX_W], squash_from
     ))
     else
       $error(
           "rds_trap: queue %0d moves its squash from %0d to the younger %0d",
           q,
           squash_from,
-          halt_seq_o[q*IDX_W+:IDX_W]
+          halt_seq[q*IDX_W+:IDX_W]
       );
 
     // The squash starts one past the trapped job, or at a failed record
@@ -181,13 +183,15 @@ module rds_trap_chk (
     else $error("rds_trap: queue %0d halted without its interrupt", q);
 
     // Trap registers change only on a halt or a queue reset
+    // Take $stable of the port slices, because Verilator evaluates it wrongly
+    // on a net declared inside a generate loop
     a_registers_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !halt_o[q] && !clear_i[q] |=>
+      rst_n && !halt[q] && !clear_i[q] |=>
         $stable(
-        cause
+        cause_reg[q*CAUSE_W+:CAUSE_W]
     ) && $stable(
-        trap_seq
+        seq_reg[q*IDX_W+:IDX_W]
     ) && $stable(
         last_ok_reg[q]
     ) && $stable(
@@ -206,6 +210,27 @@ module rds_trap_chk (
       rst_n && clear_i[q] |=> cause == '0 && trap_seq == '0 && !failed_reg[q] && !last_ok_reg[q] &&
         score_reg[q*`RDS_SCORE_W+:`RDS_SCORE_W] == '0)
     else $error("rds_trap: trap registers of queue %0d not cleared by a reset", q);
+
+    // The queue sees each halt one cycle late, from the trap registers, which
+    // no queue reset may clear in the cycle of the halt
+    a_halt_delayed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && halt[q] |=> halt_o[q] && !$past(
+        clear_i[q]
+    ) && halt_seq_o[q*IDX_W+:IDX_W] == $past(
+        halt_seq[q*IDX_W+:IDX_W]
+    ))
+    else $error("rds_trap: halt of queue %0d not passed on a cycle later", q);
+
+    a_halt_only_delayed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !halt[q] |=> !halt_o[q])
+    else $error("rds_trap: queue %0d sees a halt that was not decided", q);
+
+    // The queue sees the halt together with the halting state and its squash
+    a_halt_with_squash :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && halt_o[q] |-> halting_reg[q])
+    else $error("rds_trap: queue %0d sees a halt outside halting", q);
   end
 
   // Trap count: cleared by reset, then moved by exactly the halts of each
@@ -216,17 +241,17 @@ module rds_trap_chk (
 
   a_traps_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n ##1 rst_n |=> stat_traps_reg == $past(stat_traps_reg) + $past($countones(halt_o), 2))
+    rst_n ##1 rst_n |=> stat_traps_reg == $past(stat_traps_reg) + $past($countones(halt), 2))
   else
     $error(
         "rds_trap: STAT_TRAPS moved from %0d to %0d for %0d halts",
         $past(stat_traps_reg),
         stat_traps_reg,
-        $past($countones(halt_o), 2)
+        $past($countones(halt), 2)
     );
 
   c_traps_together :
-  cover property (@(posedge clk) disable iff (!rst_n) rst_n && $countones(halt_o) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && $countones(halt) > 1);
 
   // Cover the main events
   c_two_commits :
@@ -237,7 +262,7 @@ module rds_trap_chk (
   ));
 
   c_halt_while_halting :
-  cover property (@(posedge clk) disable iff (!rst_n) rst_n && (halt_o & halting_reg) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && (halt & halting_reg) != '0);
 
   c_record_failed :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && (halting_reg & failed_reg) != '0);
@@ -262,6 +287,8 @@ bind rds_trap rds_trap_chk u_rds_trap_chk (
     .record_wait_i  (record_wait_i),
     .release_i      (release_i),
     .clear_i        (clear_i),
+    .halt           (halt),
+    .halt_seq       (halt_seq),
     .halt_o         (halt_o),
     .halt_seq_o     (halt_seq_o),
     .irq_o          (irq_o),

@@ -249,8 +249,12 @@ module rds_completion_order_prop (
   end
 
   // Halts on a trap, on a failed record, and squash-backs reach the watched record
-  wire  halt_on_trap = halt[0] && !(done_valid_i && done_err_i);
-  wire  record_failed = halt[0] && done_valid_i && done_err_i;
+  // The queue takes a halt one cycle after the trap unit, together with the
+  // halting state, so the failed flag and the squash of the cycle before tell
+  // the kinds of halt apart.
+  wire  halt_on_trap = halt[0] && !u_trap.failed_reg[0];
+  wire  record_failed = halt[0] && u_trap.failed_reg[0];
+  logic squash_past;
   logic trap_seen;
   logic back_seen;
   logic failed_seen;
@@ -258,11 +262,13 @@ module rds_completion_order_prop (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      squash_past <= 1'b0;
       trap_seen   <= 1'b0;
       back_seen   <= 1'b0;
       failed_seen <= 1'b0;
       squash_seen <= 1'b0;
     end else begin
+      squash_past <= squash_o;
       trap_seen   <= trap_seen || halt_on_trap;
       back_seen   <= back_seen || (back_i && !squash_o);
       failed_seen <= failed_seen || record_failed;
@@ -274,7 +280,7 @@ module rds_completion_order_prop (
 
   always_comb begin
     if (started && rst_n) begin
-      cover (halt_on_trap && !squash_o);
+      cover (halt_on_trap && !squash_past);
       cover (watched_squashed && trap_seen && !back_seen && !failed_seen);
       cover (watched_squashed && back_seen && !trap_seen && !failed_seen);
       cover (watched_squashed && failed_seen && !trap_seen && !back_seen);
