@@ -211,6 +211,7 @@ module tb_top;
   `include "tb_top_tb_tests.svh"
   `include "tb_top_trap2_tests.svh"
   `include "tb_top_reconf_tests.svh"
+  `include "tb_top_reconf2_tests.svh"
 
   initial begin
     int poll_gap;
@@ -347,6 +348,18 @@ module tb_top;
       join
       "top_reconf_corners": fork
         test_reconf_corners();
+      join
+      "top_reconf_every_change": fork
+        test_reconf_every_change();
+      join
+      "top_reconf_unknown_fit": fork
+        test_reconf_unknown_fit();
+      join
+      "top_reconf_halting": fork
+        test_reconf_halting();
+      join
+      "top_steer_live": fork
+        test_steer_live();
       join
       default: report.fail({"unknown test ", test_name});
     endcase

@@ -125,7 +125,11 @@
   longint return_high[$];
   bit return_prefetched[$];
   longint return_drains[$];
+  longint return_writes[$];
   bit steady_writes = 1'b1;
+
+  // Queues whose doorbells timed_change rings right after its PARTITION write
+  int ring_after_write[$];
 
   function automatic void clear_figures();
     idle_labels.delete();
@@ -137,6 +141,7 @@
     return_high.delete();
     return_prefetched.delete();
     return_drains.delete();
+    return_writes.delete();
   endfunction
 
   function automatic logic [3:0] affected_arrays(logic [2:0] from_code, logic [2:0] to_code);
@@ -232,6 +237,8 @@
     for (int a = 0; a < ARRAYS; a++)
     if (!affected[a]) timed_read(`RDS_REG_STAT_BUSY + 16'(4 * a), busy_before[a], cycle_before[a]);
     sw.bus.write_at(`RDS_REG_PARTITION, {29'd0, code}, write_cycle);
+    foreach (ring_after_write[k]) sw.doorbell(ring_after_write[k]);
+    ring_after_write.delete();
     sw.bus.read(`RDS_REG_PART_STATUS, value);
     if ((value & PART_FIELDS) != (PART_PENDING | {29'd0, part_before[2:0]}))
       record_error($sformatf("%s: PART_STATUS 0x%03h after the write, expected %s pending", label,
@@ -318,6 +325,7 @@
                  first_jobs[k].queue, first_jobs[k].index, descriptor_reads(first_jobs[k]));
       return_prefetched.push_back(ready >= 0 && ready <= end_low);
       return_drains.push_back(end_low + 1 - write_cycle);
+      return_writes.push_back(write_cycle);
       return_labels.push_back($sformatf("group led by array %0d after %s", leaders[k], label));
       return_low.push_back(start_low - end_high - 1 < 0 ? 0 : start_low - end_high - 1);
       return_high.push_back(start_high - end_low - 1);
@@ -400,14 +408,8 @@
     sw.start_pollers();
   endtask
 
-  // Unaffected arrays lose no cycle across a change and its return
-  task automatic test_reconf_zero_loss();
-    reconf_bring_up();
-    change_pair(`RDS_PART_128_64_64, 1'b0, 150);
-    change_pair(`RDS_PART_64_64_128, 1'b0, 150);
-    sw.stop_pollers();
-    check_statistics_extra("zero loss", 0);
-
+  // Idle cycles kept by timed_change or a steering round, each of which must be 0
+  function automatic void judge_idle();
     foreach (idle_labels[k]) begin
       string verdict = idle_counts[k] == 0 && idle_covered[k] ? "PASS" : "FAIL";
       $display("tb_top: idle cycles of %s: %0d in %0d cycles %s", idle_labels[k], idle_counts[k],
@@ -418,6 +420,17 @@
         record_error($sformatf("%s: %0d idle cycles, expected none", idle_labels[k],
                                idle_counts[k]));
     end
+  endfunction
+
+  // Unaffected arrays lose no cycle across a change and its return
+  task automatic test_reconf_zero_loss();
+    reconf_bring_up();
+    change_pair(`RDS_PART_128_64_64, 1'b0, 150);
+    change_pair(`RDS_PART_64_64_128, 1'b0, 150);
+    sw.stop_pollers();
+    check_statistics_extra("zero loss", 0);
+
+    judge_idle();
     foreach (return_labels[k])
     $display("tb_top: return of the %s: %0d to %0d cycles after a drain of %0d, not judged here",
              return_labels[k], return_low[k], return_high[k], return_drains[k]);
