@@ -142,11 +142,12 @@ The corner cases of the requirements run in these tests.
 Simulators
 ----------
 
-Every ``sim`` test runs in the simulator. A line of the test list with
-``engines=simulator,verilator`` also runs the test in Verilator once the
-simulator has passed it, and ``make coverage`` runs every ``sim`` test in
-Verilator alone. ``make mutants`` runs its tests in the simulator alone,
-because a kill needs only one engine.
+Every ``sim`` test runs in the simulator. ``make ci`` also runs every ``sim``
+test in Verilator, with coverage (Coverage below). In ``make test``, a line of
+the test list with ``engines=simulator,verilator`` also runs the test in
+Verilator once the simulator has passed it, and ``make coverage`` runs every
+``sim`` test in Verilator alone. ``make mutants`` runs its tests in the
+simulator alone, because a kill needs only one engine.
 
 The runner builds one Verilator model for each testbench, that is for each
 file list, top and set of C sources. It starts these builds at the beginning
@@ -166,9 +167,10 @@ constructors and initial code at ``-O0``, through the make variables
 ``VERILATOR_OPT_FAST``, ``VERILATOR_OPT_SLOW`` and ``VERILATOR_OPT_GLOBAL`` in
 the environment override them. Verilator and the C++ compiles both run on as
 many jobs as the machine has cores. The models of ``make test`` are built
-without coverage and without ``--trace``.
+without coverage and without ``--trace``, and those of ``make ci`` and ``make
+coverage`` with coverage.
 
-These tests run in both engines:
+In ``make test``, these tests run in both engines:
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +300,8 @@ What was tried
        random RAM words from the X assignments of the macro models.
      - no
    * - ``--trace``, coverage
-     - Neither is on in ``make test``. Only ``make coverage`` adds coverage.
+     - Neither is on in ``make test``. ``make ci`` and ``make coverage`` add
+       coverage (Coverage below).
      - off
    * - hierarchical verilation
      - See below.
@@ -353,6 +356,93 @@ of forced right moves, a run of forced down moves, a tie on the maximum. The
 PE testbench counts every origin code, every extend bit and the wins of each
 local zero candidate.
 
+Coverage
+--------
+
+``make ci`` measures line and branch coverage of the RTL in Verilator over
+every ``sim`` test, and the Coverage section of Building and testing gives
+the rules. Verilator keeps the counts of each parameter value of a module
+apart, so the 16 queues of ``rds_qmgr_queue`` would count as 16 modules, and a
+module in two testbenches as two. The counts are therefore folded onto the
+source before they are judged.
+
+The figures below come from one run of the 66 ``sim`` tests of the list at
+the time, in Verilator with coverage, on a machine loaded to an average of
+40 to 60. 17 of the 38 top-level tests failed in Verilator, so their counts
+are missing (see Known issues in the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 25 20
+
+   * - Figure
+     - Measured
+     - Target
+   * - line coverage of ``rtl/``
+     - 97.4% (412 of 423)
+     - 90%
+   * - branch coverage of ``rtl/``
+     - 93.8% (1,118 of 1,192)
+     - 90%
+   * - the same, each instance and parameter value apart (Verilator's own
+       merge), lines / branches
+     - 91.6% / 80.2%
+     - none
+   * - bins of the core testbench's covergroup
+     - 19 of 19
+     - none
+   * - ``cover property`` statements of the bound checkers
+     - 40 of 52
+     - none
+
+Most of the points missed are on trap paths: the queue's halt and squash in
+``rds_qmgr_queue``, the window and unpublished-set checks of
+``rds_feeder_dispatch``, and the trap covers of ``rds_trap_chk`` and
+``rds_wrback_chk``. The top-level trap tests reach them in the simulator,
+which counts no coverage. No RTL is excluded. ``dv/tests/coverage.vlt``
+leaves out only ``dv/`` and the std package that Verilator adds.
+
+The coverage build costs about the same CPU time as the plain one, and its
+models run slower. Plain builds of the same testbenches ran earlier on the
+same machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Testbench
+     - Plain build
+     - Coverage build
+     - Runs, plain / coverage, CPU
+   * - Top level
+     - 1,000 to 1,541 s, 1,287 to 1,365 s of CPU (three builds)
+     - 1,468 s, about 1,283 s of CPU, 2.8 GB at its peak
+     - ``top_one_queue`` 8.0 s / 10.2 and 14.6 s, ``top_random_16q``
+       17.3 s / 19.8 s, ``top_random_init`` 9.6 s / 14.0 s, 30 MB / 54 MB
+   * - Alignment core
+     - 654 s, 765 s of CPU
+     - 1,047 s, 712 s of CPU, largest process 0.76 GB
+     - the nine tests 3 to 105 s each
+   * - PE, read DMA, traceback units
+     - 63 to 137 s, 46 to 92 s of CPU
+     - 51 to 123 s, 53 to 104 s of CPU
+     - under 6 s each
+
+The 38 top-level tests took 1,020 s in Verilator with coverage, two at a
+time, of which 818 s went to the 21 that passed, the longest 83 s. The tests
+that failed stopped early. A passing run took between 0.1 and 1.1 times the
+simulator's time for the same test in an earlier run, 0.4 times at the
+median. At that median, the 17 tests that failed would take about 870 s
+more once they pass, ``top_tb_depth_edge`` about 220 s of it.
+
+``make ci`` was not run in full on the shared machine, so its time is an
+estimate. Before this change it took about 23 minutes, set by the 17-minute
+top-level build, and the coverage build needs the same CPU time. The
+simulator runs end before that build does. On eight workers the Verilator
+runs of the top level, about 1,700 s in all, add about 4 minutes after the
+build, and the merge took 3 s, so ``make ci`` should take about
+28 minutes, against the 30 it aims at and the 120 it must stay under.
+
 Proofs
 ------
 
@@ -389,14 +479,20 @@ Proofs
        error response to one of its writes, and loads no completion record
        whose squash it has seen since it took the completion
      - k-induction at depth 1 (unbounded), and covers of every guarded case
-   * - ``reconf_dispatch_bmc``, ``reconf_dispatch_cover``
+   * - ``reconf_dispatch_bmc``, ``reconf_dispatch_script``,
+       ``reconf_dispatch_cover``
      - across partition changes, no job is offered to a group leader while
        a leader holds it, a started job is offered again only after a squash
-       has covered it, a squashed or parked job is picked again, and PENDING
-       stays set for at most 16 cycles when every forward pass and walk ends
-       within 8
-     - the queue manager at full size from reset with a model of the group
-       leaders, BMC to depth 24 (bounded), and covers to depth 24
+       has covered it, and after a squash or a park of a job the next offer
+       of its queue that no squash covers is at or before it. A change whose
+       affected arrays run passes of at most 4 cycles ends its drain within
+       6 cycles of PENDING being set.
+     - the queue manager with two queues from reset and a model of the group
+       leaders, BMC to depth 27 with every input free and to depth 32 over a
+       scripted run (bounded), and covers to depth 30
+   * - ``reconf_dispatch_drain``
+     - PENDING clears within 3 cycles of the end of the drain
+     - the same harness with every input free, PDR (unbounded)
 
 The lane proof takes the neighbour lanes as inputs, so it needs the two
 cross-lane conditions of the chapter's argument as assumptions. With fully
@@ -430,36 +526,83 @@ by a trap, by a failed record and by a squash-back, each alone, and the record
 made visible again after each.
 
 The dispatch proof runs on ``rds_qmgr``, which holds the partition change
-controller ``rds_reconf``, the queues and the pick unit. A model of the four
-group leaders stands in for the feeders, cores and traceback engines. It takes
-one offered job at a time, parks a job whose width differs from its group in
-the partition that picks, holds one dispatched job and runs one job at a time
-on the partition in force for its array. A squash stops a job in the slot
-from starting from the next cycle on and aborts a running job, as the feeder
-does. Register writes are limited to CTRL, PARTITION and the rings and enables
-of queues 0 and 1. Traps are left out, so the trap unit's halts stay low, no
-read returns an error and every descriptor has a legal band width. The proof
-reads one internal signal, PENDING, from the controller's ports. The drain
-bound depends on the model's pass length, so the proof gives the margin above
-it (8 cycles) and not a figure for real passes. The controller's own share of
-it, PENDING clearing three cycles after the drain is seen twice, is the
-assertion ``a_drain_switch`` in its checker.
+controller ``rds_reconf``, the queues and the pick unit, built with two queues
+(``RDS_NUM_QUEUES`` 2 and ``RDS_QUEUE_W`` 1, defined by the proof) and full
+16-bit sequence numbers. A model of the four group leaders stands in for the
+feeders, cores and traceback engines. It takes one offered job at a time,
+parks a job whose width differs from its group in the partition that picks,
+holds one dispatched job and runs one job at a time on the partition in force
+for its array. A squash stops a job in the slot from starting from the next
+cycle on and aborts a running job, as the feeder does. Every pass and walk
+ends within 4 cycles. Register writes are limited to CTRL, PARTITION and the
+ring registers and enables of the two queues, with no queue command and no
+steering. Descriptor requests are accepted at once and return in order, four
+beats from the cycle after the request. Traps are left out, so the trap
+unit's halts stay low, no read returns an error and every descriptor has a
+legal band width. The proof reads one internal signal, PENDING, from the
+controller's ports.
 
-The dispatch proof is bounded, and its depth of 24 cycles from reset is short
-of what the change needs in full. Its covers reach a squash-back of a job
-that a leader holds in 16 cycles and a drain with a pass still running in 18.
-A new offer of that job after its squash-back needs a second descriptor
-fetch, and a cover run to depth 40 had not reached one after 26 cycles when
-it was stopped. Within the depth, the properties are therefore checked up to
-the squash-back and not through the new pick. A drain with a pass running
-starts no earlier than cycle 18, so the run checks at most its first six
-cycles, and the 16-cycle drain bound is stated by the proof but not yet
-established by it.
+The three dispatch properties follow one job, chosen freely and then held.
+They and the drain bound are bounded. ``reconf_dispatch_bmc`` checks every
+input sequence to depth 27, that is steps 0 to 26 from reset.
+``reconf_dispatch_script`` goes to depth 32 over a narrower run. Queue 0, the
+block and queue 1 are set up in the first ten cycles, later writes are
+PARTITION, and DESC_PROD and CPL_CONS below 4, the leaders take, answer and
+start at once, every pass runs its full 4 cycles, and the job followed is one
+of the first four of its queue. PARTITION codes and their timing, descriptor
+widths and the choice of job stay free. ``reconf_dispatch_cover`` runs over
+the same narrower run and reaches these cases:
 
-Each proved property is also a concurrent assertion in the bound checker of
-its unit, where the simulator and Verilator run it, except the three dispatch
-properties. They need the offers, starts and squashes of every group, which
-no single unit's checker sees, so the simulator does not check them yet.
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Case
+     - Step
+   * - a change takes effect
+     - 15
+   * - a squash-back of the followed job while a leader holds it
+     - 16
+   * - a drain with a pass running on an affected array
+     - 18
+   * - a whole drain with a pass running
+     - 23
+   * - a new offer of the followed job after its squash-back
+     - 26
+   * - a new offer of the followed job after it was parked
+     - 26
+
+A new offer after a squash-back needs a second descriptor fetch. The scripted
+run at depth 32 checks the properties through that offer, through the new
+offer after a park and through whole drains, with 5 steps to spare. The free
+run ends at step 26, the first step at which the scripted run reaches the new
+offer, so it checks whole drains but has no margin past that offer. Run two at
+a time on the shared 8-core machine at a load average of 2 to 10, the four
+runs took 453 s (``reconf_dispatch_bmc``), 123 s (``reconf_dispatch_script``),
+159 s (``reconf_dispatch_cover``) and 45 s (``reconf_dispatch_drain``). The
+free run grows by about 1.7 times a step, so one more step would take it past
+ten minutes.
+
+The drain ends in the first cycle in which every affected array is idle and
+holds no job waiting to start on the old partition. That PENDING clears 3
+cycles later is proved with PDR for every input sequence
+(``reconf_dispatch_drain``). The bound from PENDING to the end of the drain is
+checked by the two BMC runs only. A job can still start in the cycle after
+PENDING is set, before the squash-back reaches its slot, so the drain ends at
+most the pass length and 2 cycles after PENDING is set. The pass length is the
+model's, so for real passes only the controller's share carries over. That
+share, PENDING clearing three cycles after the drain is seen twice, is also
+the assertion ``a_drain_switch`` in the controller's checker.
+
+Each proved property is also a concurrent assertion in a bound checker, where
+the simulator and Verilator run it. The three dispatch properties are in
+``rds_qmgr_dispatch_chk``, bound to ``rds_qmgr``, which follows every offered
+job by queue and sequence number from the ports of the queue manager and
+PENDING. Its verdict on an offer is checked in the next cycle, and the log of
+every top-level test ends with the number of offers checked, re-offers after a
+squash of a held job, re-offers after a park and partition changes. The bound
+from PENDING to the end of the drain depends on the model's pass length and
+has no simulation assertion.
 
 Mutants
 -------

@@ -160,8 +160,11 @@
 `define RDS_AXIL_DATA_W 32
 
 // Queues and parameter sets
+// A proof of the queue manager defines fewer queues on the command line.
+`ifndef RDS_NUM_QUEUES
 `define RDS_NUM_QUEUES 16
 `define RDS_QUEUE_W 4
+`endif
 `define RDS_NUM_SETS 8
 `define RDS_SET_W 3
 

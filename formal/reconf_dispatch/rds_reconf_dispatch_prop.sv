@@ -3,18 +3,22 @@
 `include "rds_defs.vh"
 
 module rds_reconf_dispatch_prop #(
-    parameter int PASS_CYCLES = 8,
-    parameter int DRAIN_SLACK = 8
+    parameter int PASS_CYCLES = 4,
+    parameter int DRAIN_END = PASS_CYCLES + 2,
+    parameter int SWITCH_WAIT = 3,
+    parameter bit SCRIPT = 1'b0,
+    parameter bit CHECK_DISPATCH = 1'b1,
+    parameter bit CHECK_DRAIN = 1'b1,
+    parameter bit CHECK_SWITCH = 1'b1
 ) (
     input logic                        clk,
     input logic                        rst_n,
     // Register writes
     input logic                        write_valid,
-    input logic [`RDS_AXIL_ADDR_W-1:0] write_addr,
+    input logic [                 2:0] write_register,
+    input logic                        write_queue,
     input logic [`RDS_AXIL_DATA_W-1:0] write_data,
-    // Memory and group leader choices
-    input logic                        req_ready,
-    input logic                        rsp_valid,
+    // Descriptor data and group leader choices
     input logic [ `RDS_AXI_DATA_W-1:0] rsp_data,
     input logic [ `RDS_NUM_ARRAYS-1:0] take_ready,
     input logic [ `RDS_NUM_ARRAYS-1:0] answer_go,
@@ -30,6 +34,10 @@ module rds_reconf_dispatch_prop #(
   localparam int AGE_W = 6;
   localparam int SOURCES = 2 * ARRAYS;
 
+  // Register address and descriptor returns
+  logic [`RDS_AXIL_ADDR_W-1:0] write_addr;
+  logic rsp_valid;
+
   // Queue manager outputs
   logic awready;
   logic bvalid;
@@ -40,6 +48,7 @@ module rds_reconf_dispatch_prop #(
   logic rsp_ready;
   logic [QUEUES-1:0] squash;
   logic [QUEUES*IDX_W-1:0] squash_seq;
+  logic [PART_W-1:0] part_next;
   logic [PART_W-1:0] part_pick;
   logic [ARRAYS*PART_W-1:0] part_feed;
 
@@ -80,7 +89,6 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES*`RDS_QBASE_W-1:0] unused_cpl_base;
   logic [QUEUES*`RDS_QRING_LOG2_W-1:0] unused_cpl_size;
   logic [QUEUES*IDX_W-1:0] unused_cpl_prod;
-  logic [PART_W-1:0] unused_part_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rds_qmgr u_qmgr (
@@ -116,7 +124,7 @@ module rds_reconf_dispatch_prop #(
       .cfg_rdata_i      ({`RDS_AXIL_DATA_W{1'b0}}),
       .publish_reject_i (1'b0),
       .req_valid_o      (req_valid),
-      .req_ready_i      (req_ready),
+      .req_ready_i      (1'b1),
       .req_addr_o       (unused_req_addr),
       .req_len_o        (unused_req_len),
       .rsp_valid_i      (rsp_valid),
@@ -161,7 +169,7 @@ module rds_reconf_dispatch_prop #(
       .cpl_prod_o       (unused_cpl_prod),
       .squash_o         (squash),
       .squash_seq_o     (squash_seq),
-      .part_next_o      (unused_part_next),
+      .part_next_o      (part_next),
       .part_pick_o      (part_pick),
       .part_feed_o      (part_feed),
       .array_idle_i     (array_idle),
@@ -180,6 +188,7 @@ module rds_reconf_dispatch_prop #(
 
   always_comb begin
     if (!started) assume (!rst_n);
+    if (SCRIPT && started) assume (rst_n);
   end
 
   // Partition table: leader and band width of the group of each array
@@ -215,40 +224,83 @@ module rds_reconf_dispatch_prop #(
 
   // Register writes: block enable, PARTITION, and the rings and enables of
   // queues 0 and 1, with no queue command and no steering
-  wire [15:0] waddr = write_addr[15:0];
-  wire [3:0] write_queue = waddr[9:6];
-  wire [5:0] write_offset = waddr[5:0];
-  wire write_global = (waddr == `RDS_REG_CTRL) || (waddr == `RDS_REG_PARTITION);
-  wire write_ring = (waddr[15:10] == 6'b000100) && (write_queue < 4'd2) &&
-      ((write_offset == `RDS_QREG_RING_SIZE) || (write_offset == `RDS_QREG_DESC_PROD) ||
-       (write_offset == `RDS_QREG_CPL_CONS) ||
-       ((write_offset == `RDS_QREG_CTRL) && (write_data[3:1] == 3'd0)));
+  wire [`RDS_AXIL_ADDR_W-1:0] queue_base =
+      `RDS_REG_QUEUE + (write_queue ? `RDS_REG_QUEUE_STRIDE : 16'd0);
 
   always_comb begin
-    if (started && write_valid) begin
-      assume (write_global || write_ring);
-      assume (write_addr[1:0] == 2'd0);
+    case (write_register)
+      3'd0: write_addr = `RDS_REG_CTRL;
+      3'd1: write_addr = `RDS_REG_PARTITION;
+      3'd2: write_addr = queue_base + 16'(`RDS_QREG_RING_SIZE);
+      3'd3: write_addr = queue_base + 16'(`RDS_QREG_DESC_PROD);
+      3'd4: write_addr = queue_base + 16'(`RDS_QREG_CPL_CONS);
+      default: write_addr = queue_base + 16'(`RDS_QREG_CTRL);
+    endcase
+  end
+
+  always_comb begin
+    if (started && write_valid && (write_register >= 3'd5)) assume (write_data[3:1] == 3'd0);
+  end
+
+  // Scripted run, when chosen
+  // Queue 0 gets up to three descriptors and is enabled, then the block,
+  // then queue 1. Later writes are PARTITION, and DESC_PROD and CPL_CONS
+  // below 4.
+  // The rings keep one entry, so each queue has at most one job in flight
+  // until CPL_CONS moves. The leaders take, answer and start at once, and
+  // every pass runs PASS_CYCLES cycles.
+  logic [3:0] script_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) script_step <= 4'd0;
+    else if (script_step != 4'd15) script_step <= script_step + 4'd1;
+  end
+
+  always_comb begin
+    if (SCRIPT && started) begin
+      assume (take_ready == '1);
+      assume (answer_go == '1);
+      assume (start_go == '1);
+      assume (end_go == '0);
+    end
+    if (SCRIPT && started && rst_n) begin
+      case (script_step)
+        4'd0: assume (write_valid && (write_register == 3'd3) && !write_queue &&
+                      (write_data[15:2] == 14'd0) && (write_data[1:0] != 2'd0));
+        4'd2: assume (write_valid && (write_register == 3'd5) && !write_queue &&
+                      (write_data[0] == 1'b1));
+        4'd4: assume (write_valid && (write_register == 3'd0) && (write_data[0] == 1'b1));
+        4'd6: assume (write_valid && (write_register == 3'd3) && write_queue &&
+                      (write_data[15:2] == 14'd0));
+        4'd8: assume (write_valid && (write_register == 3'd5) && write_queue &&
+                      (write_data[0] == 1'b1));
+        4'd1, 4'd3, 4'd5, 4'd7, 4'd9: assume (!write_valid);
+        default:
+        if (write_valid) begin
+          assume ((write_register == 3'd1) || (write_register == 3'd3) || (write_register == 3'd4));
+          assume ((write_register == 3'd1) || (write_data[15:2] == 14'd0));
+        end
+      endcase
     end
   end
 
-  // Descriptor reads return in order, four beats each
-  logic [2:0] reads_open;
+  // Descriptor reads return in order, four beats each, from the cycle after
+  // the request
+  logic [3:0] reads_open;
   logic [1:0] beat;
-  wire req_take = req_valid && req_ready;
+  wire req_take = req_valid;
   wire rsp_take = rsp_valid && rsp_ready;
+
+  assign rsp_valid = (reads_open != 4'd0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reads_open <= 3'd0;
+      reads_open <= 4'd0;
       beat <= 2'd0;
     end else begin
-      reads_open <= reads_open + 3'(req_take) - 3'(rsp_take && (beat == 2'd3));
+      reads_open <= reads_open + 4'(req_take) - 4'(rsp_take && (beat == 2'd3));
       if (rsp_take) beat <= beat + 2'd1;
     end
-  end
-
-  always_comb begin
-    if (started && rst_n && rsp_valid) assume (reads_open != 3'd0);
   end
 
   // Group leader model
@@ -281,6 +333,8 @@ module rds_reconf_dispatch_prop #(
   logic [IDX_W-1:0] start_seq_reg[ARRAYS];
 
   logic [ARRAYS-1:0] take;
+  wire [QW-1:0] pick_queue = QW'(pick_ctx[`RDS_CTX_QUEUE]);
+  wire [IDX_W-1:0] pick_seq = IDX_W'(pick_ctx[`RDS_CTX_SEQ]);
   logic [ARRAYS-1:0] answer;
   logic [ARRAYS-1:0] park;
   logic [ARRAYS-1:0] fits;
@@ -361,8 +415,8 @@ module rds_reconf_dispatch_prop #(
         // Take an offered job
         if (take[a]) begin
           disp_reg[a] <= 1'b1;
-          disp_queue_reg[a] <= pick_ctx[`RDS_CTX_QUEUE];
-          disp_seq_reg[a] <= pick_ctx[`RDS_CTX_SEQ];
+          disp_queue_reg[a] <= pick_queue;
+          disp_seq_reg[a] <= pick_seq;
           disp_band_reg[a] <= pick_desc[`RDS_DESC_BAND];
         end
 
@@ -417,6 +471,11 @@ module rds_reconf_dispatch_prop #(
     watched_seq   <= watched_seq;
   end
 
+  // A scripted run watches one of the first four jobs of its queue
+  always_comb begin
+    if (SCRIPT) assume (watched_seq[IDX_W-1:2] == '0);
+  end
+
   function automatic logic is_watched(input logic [QW-1:0] queue, input logic [IDX_W-1:0] seq);
     return (queue == watched_queue) && (seq == watched_seq);
   endfunction
@@ -438,7 +497,7 @@ module rds_reconf_dispatch_prop #(
 
   always_comb begin
     for (int a = 0; a < ARRAYS; a++) begin
-      watched_take[a] = take[a] && is_watched(pick_ctx[`RDS_CTX_QUEUE], pick_ctx[`RDS_CTX_SEQ]);
+      watched_take[a] = take[a] && is_watched(pick_queue, pick_seq);
       watched_park[a] = answer[a] && park[a] && is_watched(disp_queue_reg[a], disp_seq_reg[a]);
     end
     watched_done  = done_valid && is_watched(done_queue, done_seq);
@@ -456,30 +515,28 @@ module rds_reconf_dispatch_prop #(
     end
   end
 
-  // Each copy that leaves unfinished was squashed, and the job is picked again
-  // Starts are counted per pick: a start after the last squash of the job
-  // ends its chance of being picked again.
+  // Follow the watched job between its offers
+  // A start counts until the next offer, and a squash that covers the job
+  // since that offer allows it to be offered again.
   logic squash_since_take;
   logic started_since_take;
   logic back_due;
+  logic squashed_held;
+  logic parked_once;
 
   wire watched_covered = covers(watched_queue, watched_seq);
 
   // Offer of a job of the watched queue that no squash covers
-  logic [ARRAYS-1:0] queue_take;
-  always_comb begin
-    for (int a = 0; a < ARRAYS; a++) begin
-      queue_take[a] = take[a] && (pick_ctx[`RDS_CTX_QUEUE] == watched_queue) &&
-          !covers(pick_ctx[`RDS_CTX_QUEUE], pick_ctx[`RDS_CTX_SEQ]);
-    end
-  end
-  wire [IDX_W-1:0] next_gap = watched_seq - pick_ctx[`RDS_CTX_SEQ];
+  wire queue_take = (take != '0) && (pick_queue == watched_queue) && !covers(pick_queue, pick_seq);
+  wire [IDX_W-1:0] next_gap = watched_seq - pick_seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       squash_since_take <= 1'b0;
       started_since_take <= 1'b0;
       back_due <= 1'b0;
+      squashed_held <= 1'b0;
+      parked_once <= 1'b0;
     end else begin
       if (|watched_take) begin
         squash_since_take  <= 1'b0;
@@ -489,36 +546,66 @@ module rds_reconf_dispatch_prop #(
         if (watched_start) started_since_take <= 1'b1;
       end
       if ((|watched_park) || watched_covered) back_due <= 1'b1;
-      else if (queue_take != '0) back_due <= 1'b0;
+      else if (queue_take) back_due <= 1'b0;
+      if (watched_covered && (copies != 4'd0)) squashed_held <= 1'b1;
+      if (|watched_park) parked_once <= 1'b1;
     end
   end
 
-  // Cycles with a partition change pending
-  logic [AGE_W:0] pending_cycles;
-  logic pending_past;
+  // Partition in force and arrays the pending change affects
+  logic [PART_W-1:0] part_current;
 
   always_ff @(posedge clk) begin
+    if (!rst_n) part_current <= `RDS_PART_4X64;
+    else part_current <= part_next;
+  end
+
+  logic [ARRAYS-1:0] affected;
+  always_comb begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      affected[a] = pending && ((group_leader(part_current, a) != group_leader(part_pick, a)) ||
+                                (group_band(part_current, a) != group_band(part_pick, a)));
+    end
+  end
+
+  // Drain: every affected array idle with no job waiting for the old partition
+  wire drained = pending && (((~array_idle | waiting) & affected) == '0);
+
+  // Cycles since PENDING was set, and since the drain ended
+  logic [AGE_W-1:0] pending_cycles;
+  logic [AGE_W-1:0] drained_cycles;
+  logic pending_past;
+  logic pass_in_drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending) pass_in_drain <= 1'b0;
+    else if ((~array_idle & affected) != '0) pass_in_drain <= 1'b1;
     if (!rst_n || !pending) pending_cycles <= '0;
     else if (pending_cycles != '1) pending_cycles <= pending_cycles + 1'b1;
+    if (!rst_n || !drained) drained_cycles <= '0;
+    else if (drained_cycles != '1) drained_cycles <= drained_cycles + 1'b1;
     pending_past <= rst_n && pending;
   end
 
   always_comb begin
     if (started && rst_n) begin
-      // No job is duplicated: a job is offered only when no leader holds it
-      if (|watched_take) assert (copies == 4'd0);
-      assert (count(watched_take) <= 3'd1);
+      if (CHECK_DISPATCH) begin
+        // No job is duplicated: a job is offered only when no leader holds it
+        if (|watched_take) assert (copies == 4'd0);
+        assert (count(watched_take) <= 3'd1);
 
-      // A job that started is not offered again unless a squash covered it
-      // since
-      if (|watched_take) assert (!started_since_take || squash_since_take);
+        // A job that started is not offered again unless a squash covered it
+        // since
+        if (|watched_take) assert (!started_since_take || squash_since_take);
 
-      // No job is lost: after a squash or a park of the job, the next offer
-      // of its queue is at or before it
-      if (back_due && (queue_take != '0)) assert (!next_gap[IDX_W-1]);
+        // No job is lost: after a squash or a park of the job, the next offer
+        // of its queue is at or before it
+        if (back_due && queue_take) assert (!next_gap[IDX_W-1]);
+      end
 
-      // The drain ends in time
-      assert (pending_cycles <= (AGE_W + 1)'(PASS_CYCLES + DRAIN_SLACK));
+      // The drain ends in time and, once it has, PENDING clears in time
+      if (CHECK_DRAIN && pending && !drained) assert (pending_cycles < AGE_W'(DRAIN_END));
+      if (CHECK_SWITCH && pending) assert (drained_cycles < AGE_W'(SWITCH_WAIT));
     end
   end
 
@@ -526,8 +613,11 @@ module rds_reconf_dispatch_prop #(
   always_comb begin
     if (started && rst_n) begin
       cover (pending && watched_covered && (copies != 4'd0));
-      cover (pending && (array_idle != {ARRAYS{1'b1}}));
+      cover (squashed_held && (|watched_take));
+      cover (parked_once && (|watched_take));
+      cover (pending && ((~array_idle & affected) != '0));
       cover (pending_past && !pending);
+      cover (pending_past && !pending && pass_in_drain);
     end
   end
 

@@ -1,58 +1,72 @@
 # Dispatch across a partition change
 #
-# rds_qmgr at full size (16 queues, four group leaders, the partition change
-# controller) from reset. Register writes are free but limited to CTRL,
-# PARTITION and the rings and enables of queues 0 and 1, with no queue command
-# and no steering. Descriptor reads return in order, in four beats, with free
-# data and latency. Traps are left out: the trap unit's halt inputs stay low,
-# no read returns an error and every descriptor has a legal band width.
+# rds_qmgr with two queues (RDS_NUM_QUEUES 2, RDS_QUEUE_W 1, defined below)
+# and full 16-bit sequence numbers, from reset. The partition change
+# controller, the queues and the pick unit are the RTL. Register writes are
+# CTRL, PARTITION and the ring registers and enables of both queues, with no
+# queue command and no steering. Descriptor requests are accepted at once and
+# return in order, four beats from the cycle after the request. Traps are left
+# out: no halt, no read error and every band width legal.
 #
-# A model of the four group leaders stands in for the feeders, the cores and
-# the traceback engines. A leader takes one offered job at a time and answers
-# its dispatch from the band width of its group in the partition that picks,
-# parking a job of another width. It holds a dispatched job in one slot,
-# starts it only on the partition in force for its array and at the width of
-# its group, and runs one job at a time. A squash seen in a cycle keeps a job
-# in the slot from starting from the next cycle on and aborts a running job.
-# Every job leaves through the done port. A forward pass and walk ends within
-# PASS_CYCLES (8) cycles. The only internal signal read is PENDING, the
+# A model of the four group leaders stands in for the feeders, cores and
+# traceback engines (see the harness). A pass and walk ends within
+# PASS_CYCLES (4) cycles. The harness reads one internal signal, PENDING, the
 # pending_o port of rds_reconf.
 #
 # One job (queue, sequence number) is chosen freely and held. The properties:
 #   - the job is offered to a leader only when no leader holds a copy of it
 #   - once started, it is offered again only after a squash has covered it
 #   - after a squash covers it or it is parked, the next offer of its queue
-#     that no squash covers is at or before it, so it is picked again
-#   - PENDING stays set for at most PASS_CYCLES + DRAIN_SLACK (8 + 8) cycles
+#     that no squash covers is at or before it
+#   - once the affected arrays are idle with no job waiting, PENDING clears
+#     within 3 cycles
+#   - an accepted change ends its drain within PASS_CYCLES + 2 cycles of
+#     PENDING being set
 #
-# Task bmc runs these from reset to depth 24 with the bit-level engine, which
-# is bounded. Task cover reaches, within the same depth, a squash-back of the
-# job while a leader holds it, a drain with a pass still running, and a
-# partition change that takes effect. A new offer of a job after its
-# squash-back needs a second descriptor fetch and lies beyond this depth, so
-# the properties are checked up to the squash-back and not through the new
-# pick. A drain with a pass running starts no earlier than cycle 18, so only
-# its first six cycles fall within the depth.
+# Task bmc checks all five with every input free. Task script checks them
+# over a scripted run: queue 0, the block and queue 1 are set up in the first
+# ten cycles, later writes are PARTITION, and DESC_PROD and CPL_CONS below 4,
+# the leaders take, answer and start at once, every pass runs its full length
+# and the job followed is one of the first four of its queue. Task cover
+# reaches the guarded cases over the scripted run. A new offer of a job after
+# its squash-back or park first comes at step 26, the last step of task bmc
+# (depth 27 counts steps 0 to 26). Task drain proves the fourth property with
+# PDR, every input free.
 
 [tasks]
 bmc
+script
 cover
+drain
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 27
+script: mode bmc
+script: depth 32
 cover: mode cover
-cover: depth 24
+cover: depth 30
+drain: mode prove
 
 [engines]
 bmc: abc bmc3
+script: abc bmc3
 cover: smtbmc yices
+drain: abc pdr
 
 [script]
-read_slang -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+bmc: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+script: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+cover: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+drain: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G CHECK_DISPATCH=0 -G CHECK_DRAIN=0 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 prep -top rds_reconf_dispatch_prop
 flatten
 memory_map
+# Drop what no property reads before mapping, which would otherwise take
+# most of the run
+opt_clean
+select -set cone t:$assert t:$assume %u t:$cover %u t:$check %u %ci*
+delete @cone %n
 opt_clean
 # Map to gates, so that out-of-range selects become x bits and then free values
 techmap

@@ -13,6 +13,7 @@ dv/checkers/rds_fifo_chk.sv
 dv/checkers/rds_profile_chk.sv
 dv/checkers/rds_rdma_chk.sv
 dv/checkers/rds_qmgr_chk.sv
+dv/checkers/rds_qmgr_dispatch_chk.sv
 dv/checkers/rds_qmgr_pick_chk.sv
 dv/checkers/rds_trap_chk.sv
 dv/checkers/rds_reconf_chk.sv
