@@ -192,11 +192,14 @@ module rds_feeder_slots #(
   wire [ID_W-1:0] head_id = head[ID_W-1:0];
   wire head_valid;
 
-  // An offer to the core stands until taken, so a job squashed while offered
-  // starts and is aborted instead
+  // Withdraw an offered job in the cycle its squash verdict shows
+  // The verdict is a cycle old, so the offer falls on registers alone and
+  // job_valid_o never waits on job_ready_i. A take in the cycle before, when
+  // the squash first reached squash_i, wins, and that job is aborted once it
+  // runs. The withdrawn job is cut like one that was never offered.
   reg offered_reg;
-  wire [SLOTS-1:0] offered = {offered_reg && start_reg, offered_reg && !start_reg};
-  wire [SLOTS-1:0] cut = busy_reg & ~started_reg & judged_reg & slot_squash_reg & ~cut_reg & ~offered;
+  wire withdraw = offered_reg && slot_squash_reg[start_reg];
+  wire [SLOTS-1:0] cut = busy_reg & ~started_reg & judged_reg & slot_squash_reg & ~cut_reg;
 
   // Stop the streams of a flushed job that still holds its slot
   // Its residues already queued are dropped by job number.
@@ -307,6 +310,13 @@ module rds_feeder_slots #(
       start_next = !start_reg;
       drop_valid_next = 1'b1;
       drop_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+
+      // Give the slot of the youngest job to the next dispatch
+      // The other slot may hold a running job for a whole forward pass.
+      if (alloc_reg != start_reg && !load_i) begin
+        start_next = start_reg;
+        alloc_next = start_reg;
+      end
     end
 
     // Free a slot once its job has started and both streams are unpacked or
@@ -474,9 +484,10 @@ module rds_feeder_slots #(
 
   // Start only a judged job that is not squashed and fits the group in force
   wire [`RDS_JOB_W-1:0] start_job = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
-  assign job_valid_o = offered_reg || (busy_reg[start_reg] && !started_reg[start_reg] &&
-      judged_reg[start_reg] && !slot_squash_reg[start_reg] && !cut_reg[start_reg] && lead_i &&
-      part_steady && (start_job[`RDS_JOB_BAND] == group_band_i) && !started_full);
+  assign job_valid_o = (offered_reg && !withdraw) ||
+      (busy_reg[start_reg] && !started_reg[start_reg] && judged_reg[start_reg] &&
+      !slot_squash_reg[start_reg] && !cut_reg[start_reg] && lead_i && part_steady &&
+      (start_job[`RDS_JOB_BAND] == group_band_i) && !started_full);
   assign job_o = start_job;
 
   // Abort a squashed job that the core still runs

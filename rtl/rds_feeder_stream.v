@@ -120,10 +120,6 @@ module rds_feeder_stream #(
   reg read_slot_reg;
   reg read_slot_next;
 
-  // Dropped slots that the unpacker has not reached yet
-  reg [SLOTS-1:0] skip_reg;
-  reg [SLOTS-1:0] skip_next;
-
   // Requests of each slot on the bus, and how many of them belong to a
   // dropped job. A slot's returns come back in request order, so those of a
   // dropped job are the first ones and are thrown away, and the slot can take
@@ -205,7 +201,6 @@ module rds_feeder_stream #(
     unpack_slot_next = unpack_slot_reg;
     read_pending_next = 1'b0;
     read_slot_next = read_slot_reg;
-    skip_next = skip_reg;
     out_next = out_reg;
     stale_next = stale_reg;
     buf_we = 1'b0;
@@ -306,19 +301,15 @@ module rds_feeder_stream #(
       if (cut_i[s] && loaded_reg[s]) begin
         loaded_next[s] = 1'b0;
         req_left_next[s*BEATS_W+:BEATS_W] = {BEATS_W{1'b0}};
-        if (unpack_slot_reg == s[0]) begin
-          unpack_slot_next = !unpack_slot_reg;
-        end else begin
-          skip_next[s] = 1'b1;
-        end
       end
     end
 
-    // Pass over a dropped job that the unpacker has reached
+    // Move to the other slot while this one holds no job
+    // Jobs load in order, so a job waiting there is older than any that
+    // this slot can take later.
     front = unpack_slot_reg;
     back  = !unpack_slot_reg;
-    if (!loaded_reg[front] && skip_reg[front]) begin
-      skip_next[front] = 1'b0;
+    if ((!loaded_reg[front] || cut_i[front]) && loaded_reg[back] && !cut_i[back]) begin
       unpack_slot_next = back;
     end
 
@@ -464,7 +455,6 @@ module rds_feeder_stream #(
       unpack_slot_reg <= 1'b0;
       read_pending_reg <= 1'b0;
       read_slot_reg <= 1'b0;
-      skip_reg <= {SLOTS{1'b0}};
       out_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
       stale_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
     end else begin
@@ -489,7 +479,6 @@ module rds_feeder_stream #(
       unpack_slot_reg <= unpack_slot_next;
       read_pending_reg <= read_pending_next;
       read_slot_reg <= read_slot_next;
-      skip_reg <= skip_next;
       out_reg <= out_next;
       stale_reg <= stale_next;
     end
@@ -529,7 +518,7 @@ module rds_feeder_stream #(
   assign done_o = done;
   assign done_slot_o = unpack_slot_reg;
 
-  // A slot is idle once nothing of its job is loaded or waiting
-  assign idle_o = ~loaded_reg & ~skip_reg;
+  // A slot is idle once nothing of its job is loaded
+  assign idle_o = ~loaded_reg;
 
 endmodule

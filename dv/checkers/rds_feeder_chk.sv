@@ -102,9 +102,10 @@ module rds_feeder_chk (
     else $error("rds_feeder: read request of slot %0d crosses a 256-byte block", slot);
   end
 
+  // An offer may be withdrawn, which the slot checker ties to a squash
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+    rst_n && job_valid_o && !job_ready_i |=> !job_valid_o || $stable(
       job_o
   ))
   else $error("rds_feeder: job changed before the core took it");

@@ -17,8 +17,49 @@ module rds_feeder_slots_chk (
     input logic [`RDS_CTX_W-1:0] trap_ctx_i,
     input logic                  trap_take_o,
     input logic                  head_valid,
-    input logic                  head_squash_reg
+    input logic                  head_squash_reg,
+
+    // Offers and their squashes
+    input logic [           `RDS_NUM_QUEUES-1:0] squash_i,
+    input logic [`RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
+    input logic                                  job_valid_o,
+    input logic                                  job_ready_i,
+    input logic                                  load_i,
+    input logic                                  load_slot_o,
+    input logic [                           1:0] cut_o,
+    input logic                                  id_start_o,
+    input logic                                  start_reg,
+    input logic [              2*`RDS_CTX_W-1:0] ctx_reg
 );
+
+  localparam int SLOTS = 2;
+
+  // Squash of the offered job, judged from the squash ports
+  wire [`RDS_CTX_W-1:0] offer_ctx = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+  wire [`RDS_QUEUE_W-1:0] offer_queue = offer_ctx[`RDS_CTX_QUEUE];
+  wire [`RDS_IDX_W-1:0] offer_from_squash =
+      offer_ctx[`RDS_CTX_SEQ] - squash_seq_i[offer_queue*`RDS_IDX_W+:`RDS_IDX_W];
+  wire offer_squashed = squash_i[offer_queue] && !offer_from_squash[`RDS_IDX_W-1];
+  wire offer_waits = job_valid_o && !job_ready_i;
+
+  // Note the slots whose offer was withdrawn, until they load a new job
+  logic offer_waited_reg;
+  logic offer_slot_reg;
+  logic [SLOTS-1:0] withdrawn_reg;
+  wire withdraw_seen = offer_waited_reg && !job_valid_o;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_waited_reg <= 1'b0;
+      offer_slot_reg <= 1'b0;
+      withdrawn_reg <= {SLOTS{1'b0}};
+    end else begin
+      offer_waited_reg <= offer_waits;
+      offer_slot_reg   <= start_reg;
+      if (withdraw_seen) withdrawn_reg[offer_slot_reg] <= 1'b1;
+      if (load_i) withdrawn_reg[load_slot_o] <= 1'b0;
+    end
+  end
 
   // Properties also take the sampled rst_n, because disable iff reads the live
   // reset, which is high again at the edge that ends a reset.
@@ -62,6 +103,31 @@ module rds_feeder_slots_chk (
       !head_squash_reg |=> commit_valid_o && cmp_ctx_o[`RDS_CTX_CAUSE] == `RDS_CAUSE_TB_DEPTH)
   else $error("rds_feeder_slots: depth trap committed with cause %0d", cmp_ctx_o[`RDS_CTX_CAUSE]);
 
+  // An offer falls without a take exactly when a squash covered it a cycle before
+  a_offer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && offer_waits && !offer_squashed |=> job_valid_o)
+  else $error("rds_feeder_slots: offer withdrawn without a squash");
+
+  a_offer_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && offer_waits && offer_squashed |=> !job_valid_o)
+  else $error("rds_feeder_slots: squashed offer still standing");
+
+  // A withdrawn job is cut at once and never started
+  a_withdraw_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && withdraw_seen |-> cut_o[offer_slot_reg])
+  else $error("rds_feeder_slots: withdrawn job not cut");
+
+  a_withdrawn_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && id_start_o |-> !withdrawn_reg[start_reg])
+  else $error("rds_feeder_slots: withdrawn job started");
+
+  c_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && withdraw_seen);
+
 endmodule
 
 bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
@@ -79,5 +145,15 @@ bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
     .trap_ctx_i     (trap_ctx_i),
     .trap_take_o    (trap_take_o),
     .head_valid     (head_valid),
-    .head_squash_reg(head_squash_reg)
+    .head_squash_reg(head_squash_reg),
+    .squash_i       (squash_i),
+    .squash_seq_i   (squash_seq_i),
+    .job_valid_o    (job_valid_o),
+    .job_ready_i    (job_ready_i),
+    .load_i         (load_i),
+    .load_slot_o    (load_slot_o),
+    .cut_o          (cut_o),
+    .id_start_o     (id_start_o),
+    .start_reg      (start_reg),
+    .ctx_reg        (ctx_reg)
 );

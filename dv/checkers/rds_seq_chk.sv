@@ -68,10 +68,11 @@ module rds_seq_chk (
   // Properties also take the sampled rst_n, because disable iff reads the live
   // reset, which is high again at the edge that ends a reset.
 
-  // Handshakes hold until taken. A flush withdraws the residues of its job.
+  // Handshakes hold until taken. A flush withdraws the residues of its job,
+  // and a squash may withdraw an offered job.
   p_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && lead_i && job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i));
+      rst_n && lead_i && job_valid_i && !job_ready_o |=> !job_valid_i || $stable(job_i));
   p_q_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && lead_i && q_valid_i && !q_ready_o && !flush_o |=>
@@ -80,6 +81,11 @@ module rds_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && lead_i && t_valid_i && !t_ready_o && !flush_o |=>
       t_valid_i && $stable(t_sym_i) && $stable(t_bad_i));
+
+  // Accept only the job whose start values were formed in the cycle before
+  p_accept_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && accept |-> $past(lead_i && job_valid_i) && $stable(job_i));
 
   // Jobs fit the group
   p_band_matches_group :
