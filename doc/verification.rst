@@ -138,6 +138,14 @@ The corner cases of the requirements run in these tests.
        a trap, a change requested while another is pending, a steering
        write that replaces a pending one, and a write of the code in force
      - top_reconf_corners
+   * - a partition change while a queue on an affected array is halting,
+       with its older job waiting to start
+     - top_reconf_halting
+   * - every ordered pair of partitions, and a change whose new width is
+       known only after several descriptor fetches
+     - top_reconf_every_change, top_reconf_unknown_fit
+   * - steering changes of queues with jobs in flight on loaded arrays
+     - top_steer_live
 
 Simulators
 ----------
@@ -366,10 +374,9 @@ apart, so the 16 queues of ``rds_qmgr_queue`` would count as 16 modules, and a
 module in two testbenches as two. The counts are therefore folded onto the
 source before they are judged.
 
-The figures below come from one run of the 66 ``sim`` tests of the list at
-the time, in Verilator with coverage, on a machine loaded to an average of
-40 to 60. 17 of the 38 top-level tests failed in Verilator, so their counts
-are missing (see Known issues in the README).
+The figures below come from ``.ci/run`` on a clean clone, in which all 71
+``sim`` and ``c`` tests passed in both engines and 70 of them wrote counts
+(the C model's self-test has none).
 
 .. list-table::
    :header-rows: 1
@@ -379,28 +386,32 @@ are missing (see Known issues in the README).
      - Measured
      - Target
    * - line coverage of ``rtl/``
-     - 97.4% (412 of 423)
+     - 99.3% (402 of 405)
      - 90%
    * - branch coverage of ``rtl/``
-     - 93.8% (1,118 of 1,192)
+     - 97.9% (1,155 of 1,180)
      - 90%
    * - the same, each instance and parameter value apart (Verilator's own
        merge), lines / branches
-     - 91.6% / 80.2%
+     - 94.6% / 88.0%
      - none
    * - bins of the core testbench's covergroup
      - 19 of 19
      - none
    * - ``cover property`` statements of the bound checkers
-     - 40 of 52
+     - 58 of 62
      - none
 
-Most of the points missed are on trap paths: the queue's halt and squash in
-``rds_qmgr_queue``, the window and unpublished-set checks of
-``rds_feeder_dispatch``, and the trap covers of ``rds_trap_chk`` and
-``rds_wrback_chk``. The top-level trap tests reach them in the simulator,
-which counts no coverage. No RTL is excluded. ``dv/tests/coverage.vlt``
-leaves out only ``dv/`` and the std package that Verilator adds.
+No test reaches four cover properties: two traps of different queues in
+one cycle and two commits for one queue in one cycle (``rds_trap_chk``), a
+withdraw in the record packer (``rds_tbpack_chk``), and a completion record
+dropped on its path after its take (``rds_wrback_chk``). The lines and
+branches missed are in ``rds_feeder_dispatch``, ``rds_qmgr_queue``,
+``rds_profile``, ``rds_qmgr_regs``, ``rds_feeder_slots``,
+``rds_feeder_stream``, ``rds_tbpack`` and ``rds_wrback_cpl``, and
+``build/coverage/annotated`` marks each. No RTL is excluded.
+``dv/tests/coverage.vlt`` leaves out only ``dv/`` and the std package that
+Verilator adds.
 
 The coverage build costs about the same CPU time as the plain one, and its
 models run slower. Plain builds of the same testbenches ran earlier on the
@@ -428,20 +439,10 @@ same machine.
      - 51 to 123 s, 53 to 104 s of CPU
      - under 6 s each
 
-The 38 top-level tests took 1,020 s in Verilator with coverage, two at a
-time, of which 818 s went to the 21 that passed, the longest 83 s. The tests
-that failed stopped early. A passing run took between 0.1 and 1.1 times the
-simulator's time for the same test in an earlier run, 0.4 times at the
-median. At that median, the 17 tests that failed would take about 870 s
-more once they pass, ``top_tb_depth_edge`` about 220 s of it.
-
-``make ci`` was not run in full on the shared machine, so its time is an
-estimate. Before this change it took about 23 minutes, set by the 17-minute
-top-level build, and the coverage build needs the same CPU time. The
-simulator runs end before that build does. On eight workers the Verilator
-runs of the top level, about 1,700 s in all, add about 4 minutes after the
-build, and the merge took 3 s, so ``make ci`` should take about
-28 minutes, against the 30 it aims at and the 120 it must stay under.
+With coverage on, ``.ci/run`` took 29 minutes 44 seconds on the 8-core
+machine with nothing else running, against the 30 minutes it aims at. The
+Verilator build of the top-level testbench took 1,133 s of that, and the
+core's 1,045 s, both beside the simulator runs and the proofs.
 
 Proofs
 ------
@@ -523,10 +524,13 @@ every cycle. These ports have a valid and no ready, so the interface gives
 them no handshake, and the proof holds for every order in which the rest of
 the block can present them. Its covers reach a squash of the watched record
 by a trap, by a failed record and by a squash-back, each alone, and the record
-made visible again after each.
+made visible again after each. The queue's home array, STEER and
+STEER_PENDING come from the reconfiguration controller, which the proof
+leaves out, so they are tied to array 0 with nothing pending and a STEER
+write has no effect in it.
 
-The dispatch proof runs on ``rds_qmgr``, which holds the partition change
-controller ``rds_reconf``, the queues and the pick unit, built with two queues
+The dispatch proof runs on ``rds_qmgr``, which holds the partition and
+steering controller ``rds_reconf``, the queues and the pick unit, built with two queues
 (``RDS_NUM_QUEUES`` 2 and ``RDS_QUEUE_W`` 1, defined by the proof) and full
 16-bit sequence numbers. A model of the four group leaders stands in for the
 feeders, cores and traceback engines. It takes one offered job at a time,
