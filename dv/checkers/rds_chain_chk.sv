@@ -19,6 +19,8 @@ module rds_chain_chk #(
     input logic [               ARRAYS-1:0] job_start_o
 );
 
+  import rds_part_pkg::*;
+
   // Leader of each array under the held partition
   wire join_all = part_reg[`RDS_PART_JOINALL];
   wire join01 = part_reg[`RDS_PART_JOIN01] || join_all;
@@ -30,17 +32,6 @@ module rds_chain_chk #(
     leader[2] = join_all ? 0 : 2;
     leader[3] = join_all ? 0 : (join23 ? 2 : 3);
   end
-
-  // Leader and width of the group of each array under a partition
-  function automatic logic [4*ARRAYS-1:0] groups(logic [`RDS_PART_W-1:0] part);
-    groups = {2'd3, `RDS_BAND_64, 2'd2, `RDS_BAND_64, 2'd1, `RDS_BAND_64, 2'd0, `RDS_BAND_64};
-    if (part[`RDS_PART_JOINALL]) begin
-      groups = {4{2'd0, `RDS_BAND_256}};
-    end else begin
-      if (part[`RDS_PART_JOIN01]) groups[7:0] = {2{2'd0, `RDS_BAND_128}};
-      if (part[`RDS_PART_JOIN23]) groups[15:8] = {2{2'd2, `RDS_BAND_128}};
-    end
-  endfunction
 
   // Arrays whose group changes at this edge
   logic [ARRAYS-1:0] moving;
