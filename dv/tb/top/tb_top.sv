@@ -214,6 +214,7 @@ module tb_top;
   `include "tb_top_reconf2_tests.svh"
   `include "tb_top_close_tests.svh"
   `include "tb_top_stats_tests.svh"
+  `include "tb_top_lane_tests.svh"
 
   initial begin
     int poll_gap;
@@ -395,6 +396,9 @@ module tb_top;
       join
       "top_stats_cells": fork
         test_stats_cells();
+      join
+      "top_lane_edges": fork
+        test_lane_edges();
       join
       default: report.fail({"unknown test ", test_name});
     endcase
