@@ -151,6 +151,10 @@ The corner cases of the requirements run in these tests.
      - top_reconf_every_change, top_reconf_unknown_fit
    * - steering changes of queues with jobs in flight on loaded arrays
      - top_steer_live
+   * - lanes at -126 and 189, gap states at -126 and 0, and the edge
+       cross-lane conditions at their largest values down column 1 and along
+       row 1, in every mode and width
+     - top_lane_edges
 
 Simulators
 ----------
