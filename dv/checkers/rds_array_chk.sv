@@ -9,6 +9,7 @@ module rds_array_chk #(
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic [        1:0] band_i,
     input logic               cmd_valid_reg,
     input logic               b_valid_reg,
     input logic               c_valid_reg,
@@ -84,7 +85,8 @@ module rds_array_chk #(
 
   // Band shape between neighbouring PEs
   // The lane proof takes these for a PE and the PE before it. PE 0 reads a
-  // PE of another array, or the last PE of its own, and is not checked here.
+  // PE of another array, or the last PE of its own, and is left out of all
+  // but the column 1 rule below.
   logic [2*PES-1:0] kind_last;
   logic [2*PES-1:0] kind_before;
   logic [  PES-1:0] left_last;
@@ -152,6 +154,23 @@ module rds_array_chk #(
     else $error("rds_array: row 0 above PE %0d follows another row", k);
   end
 
+  // Column 1 reads column 0 from the top down
+  // PE 0 is checked only in a 64-wide group, whose ring closes on the last PE
+  // of the same array. In a wider group it reads another array.
+  for (genvar k = 0; k < PES; k++) begin : g_band_column1
+    localparam int UP = (k + PES - 1) % PES;
+    wire checked = (k != 0) || (band_i == `RDS_BAND_64);
+    wire reads_column0 = advance_reg[0] && (kind_reg[2*k+:2] == `RDS_CELL_NORMAL) && up_ok_reg[k]
+        && left_ok_reg[k] && (kind_last[2*k+:2] == `RDS_CELL_BND_COL);
+    wire up_kind_normal = (kind_last[2*UP+:2] == `RDS_CELL_NORMAL);
+
+    p_band_column1_above :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && checked && reads_column0 && up_kind_normal
+        |-> left_last[UP] && kind_before[2*UP+:2] == `RDS_CELL_BND_COL)
+    else $error("rds_array: PE %0d reads column 0 below a cell that did not", k);
+  end
+
   // Direction beats follow an advance
   p_dir_after_advance :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && dir_valid_o |-> c_valid_reg);
@@ -194,6 +213,7 @@ endmodule
 bind rds_array rds_array_chk u_rds_array_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .band_i       (band_i),
     .cmd_valid_reg(cmd_valid_reg),
     .b_valid_reg  (b_valid_reg),
     .c_valid_reg  (c_valid_reg),
