@@ -483,6 +483,8 @@ module rds_band_prop (
       a_new_bottom : assert (!(up_ok && diag_ok && up_was_normal) || up_left_last);
       a_row0_stays : assert (!(up_ok && left_ok && up_was_row && was_normal)
           || up_kind_before == `RDS_CELL_BND_ROW);
+      a_column1_above : assert (!(up_ok && left_ok && up_was_normal
+          && kind_last == `RDS_CELL_BND_COL) || (up_left_last && up_kind_before == `RDS_CELL_BND_COL));
     end
   end
 `endif
@@ -494,6 +496,7 @@ module rds_band_prop (
     if (live && normal) begin
       c_left_column : cover (left_read && kind_last == `RDS_CELL_BND_COL);
       c_up_row : cover (up_ok && up_was_row && was_normal);
+      c_column1_above : cover (up_ok && left_ok && up_was_normal && kind_last == `RDS_CELL_BND_COL);
     end
   end
 `endif
