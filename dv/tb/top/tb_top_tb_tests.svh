@@ -124,6 +124,17 @@
     return sw.make_job(queue_id, name, mode, alphabet, alphabet, query, target);
   endfunction
 
+  // Paired job, shortened in proportion where the store cannot hold its last anti-diagonal
+  function automatic job_item stored_job(int depth, int queue_id, string name, int mode,
+                                         int alphabet, int m, int n, int percent);
+    if (m + n - 1 > depth) begin
+      int total = m + n;
+      m = m * depth / total;
+      n = n * depth / total;
+    end
+    return paired_job(queue_id, name, mode, alphabet, m, n, percent);
+  endfunction
+
   // Run a job's descriptor in the model from a spare address
   function automatic void probe(job_item job, output logic [`RDS_CPL_W-1:0] record,
                                 output int records);
@@ -226,7 +237,12 @@
   task automatic test_tb_partition(logic [2:0] code);
     int count = jobs_wanted > 0 ? jobs_wanted : 4;
     int longest = max_len > 0 ? max_len : 500;
+    int depth;
     sw.bring_up();
+    read_depth(depth);
+
+    // Keep every job within the store, so that each one walks
+    if (longest > depth / 2) longest = depth / 2;
     publish_standard_sets();
     set_partition(code);
     for (int q = 0; q < 2 * ARRAYS; q++) sw.queue_setup(q, 5, 5, q % ARRAYS);
@@ -238,8 +254,8 @@
         int width = sw.group_width[q % ARRAYS];
         job_item job;
         if (k == 1)
-          job = paired_job(q, "longer", q % 3, q % 2, rng.range(1200, 2000), rng.range(1100, 2100),
-                           6);
+          job = stored_job(depth, q, "longer", q % 3, q % 2, rng.range(1200, 2000),
+                           rng.range(1100, 2100), 6);
         else job = random_job(q, longest, 100);
         if (!job.traceback) sw.add_traceback(job);
         job.band = band_code(width);
@@ -600,7 +616,9 @@
   task automatic test_tb_write_error();
     job_item job;
     int records;
+    int depth;
     sw.bring_up();
+    read_depth(depth);
     sw.stage(sw.dna_set());
     sw.publish(0);
     sw.stage(sw.protein_set());
@@ -614,15 +632,15 @@
 
     // A record in the middle, then RESUME once memory answers
     $display("tb_top: record write error in the middle, resumed");
-    job = paired_job(0, "middle_error", `RDS_MODE_EXTEND, 0, 400, 420, 8);
+    job = stored_job(depth, 0, "middle_error", `RDS_MODE_EXTEND, 0, 400, 420, 8);
     sw.add_traceback(job);
     records = full_record_count(job);
     break_record(job, records, records / 2);
     sw.poll_pause[0] = 1'b1;
     sw.enqueue(job);
-    sw.enqueue(paired_job(0, "after_middle", `RDS_MODE_GLOBAL, 0, 120, 130, 8));
+    sw.enqueue(stored_job(depth, 0, "after_middle", `RDS_MODE_GLOBAL, 0, 120, 130, 8));
     sw.doorbell(0);
-    sw.submit(paired_job(1, "other_array", `RDS_MODE_LOCAL, 1, 200, 220, 8));
+    sw.submit(stored_job(depth, 1, "other_array", `RDS_MODE_LOCAL, 1, 200, 220, 8));
     if (cpl_field(job.expect_record, CPL_CAUSE) != `RDS_CAUSE_AXI_WRITE)
       record_error($sformatf("model gives cause %0d for %s, not AXI_WRITE",
                              cpl_field(job.expect_record, CPL_CAUSE), job.describe()));
@@ -635,14 +653,14 @@
 
     // The last record, nearest the end cell, with two younger jobs in flight, then SKIP
     $display("tb_top: record write error at the end cell, skipped");
-    job = paired_job(0, "end_error", `RDS_MODE_LOCAL, 1, 300, 280, 10);
+    job = stored_job(depth, 0, "end_error", `RDS_MODE_LOCAL, 1, 300, 280, 10);
     sw.add_traceback(job);
     records = full_record_count(job);
     break_record(job, records, records - 1);
     sw.poll_pause[0] = 1'b1;
     sw.enqueue(job);
-    sw.enqueue(paired_job(0, "young_long", `RDS_MODE_GLOBAL, 0, 600, 620, 8));
-    sw.enqueue(paired_job(0, "young_short", `RDS_MODE_EXTEND, 1, 80, 90, 8));
+    sw.enqueue(stored_job(depth, 0, "young_long", `RDS_MODE_GLOBAL, 0, 600, 620, 8));
+    sw.enqueue(stored_job(depth, 0, "young_short", `RDS_MODE_EXTEND, 1, 80, 90, 8));
     sw.doorbell(0);
     expect_write_error_halt(job);
     memory.clear_errors();
@@ -653,13 +671,13 @@
 
     // The first record, at FIRST, then SKIP
     $display("tb_top: record write error at the start cell, skipped");
-    job = paired_job(0, "start_error", `RDS_MODE_GLOBAL, 0, 250, 240, 8);
+    job = stored_job(depth, 0, "start_error", `RDS_MODE_GLOBAL, 0, 250, 240, 8);
     sw.add_traceback(job);
     records = full_record_count(job);
     break_record(job, records, 0);
     sw.poll_pause[0] = 1'b1;
     sw.enqueue(job);
-    sw.enqueue(paired_job(0, "after_start", `RDS_MODE_LOCAL, 0, 100, 90, 8));
+    sw.enqueue(stored_job(depth, 0, "after_start", `RDS_MODE_LOCAL, 0, 100, 90, 8));
     sw.doorbell(0);
     expect_write_error_halt(job);
     memory.clear_errors();
@@ -907,10 +925,18 @@
         job.zdrop = item.zdrop;
         job.bonus = item.bonus;
         if (item.traceback) sw.add_traceback(job);
+        sw.poll_pause[job.queue] = 1'b1;
         sw.submit(job);
         check_case_expectations(item, job);
         $display("tb_top: case %s on queue %0d: LAST_D %0d, %0d records", item.name, job.queue,
                  cpl_field(job.expect_record, CPL_LAST_D), job.expect_ops.size());
+
+        // A case longer than a reduced store traps with TB_DEPTH and halts its queue
+        if (cpl_field(job.expect_record, CPL_TRAPPED)) begin
+          expect_trap_halt(job, 30000);
+          skip_trapped(job.queue);
+        end
+        sw.poll_pause[job.queue] = 1'b0;
         sw.drain(item.name);
         set = (set + 1) % SETS;
       end
