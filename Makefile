@@ -36,8 +36,8 @@ endef
 RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) --jobs $(JOBS) \
   --sim-command "$(abspath $(SIM_RUN))"
 
-.PHONY: ci lint test elab synth pnr model formal coverage mutants util clean versions gates-netlist equiv \
-  gates
+.PHONY: ci lint test test-reduced elab synth pnr model formal coverage mutants util clean versions \
+  gates-netlist equiv gates
 
 # The proofs run beside the tests, and their lines follow the tests' lines. Every sim test runs
 # in both engines, and the Verilator runs measure coverage.
@@ -68,6 +68,12 @@ elab:
 
 test:
 	@$(RUN_TESTS) --kinds sim,c --build $(BUILD_DIR)/tests
+
+# Top-level tests with the store of syn/rds_top_reduced.f, in the simulator alone
+# A second Verilator model of the top-level testbench would take as long to build as the first.
+test-reduced:
+	@python3 dv/run_tests.py --list dv/tb/top/reduced.list --known $(KNOWN_ISSUES) --kinds sim \
+	  --engine simulator --jobs 2 --build $(BUILD_DIR)/reduced --sim-command "$(abspath $(SIM_RUN))"
 
 # Utilization load of the targets, outside continuous integration
 util:

@@ -9,29 +9,31 @@ step, and their versions, are listed in tools/README.rst.
 Targets
 -------
 
-==================  ============================================================================
-Target              What it does
-==================  ============================================================================
-``make ci``         ``lint``, the tests of ``test`` in both engines with coverage and ``formal``
-                    (side by side), ``elab`` and ``mutants``, as continuous integration runs them
-``make lint``       Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``, read
-                    as Verilog-2005
-``make test``       every ``sim`` and ``c`` test of the test list
-``make elab``       the synthesis design check on every top: no latch, combinational loop,
-                    undriven or multiply driven net
-``make synth``      synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
-                    slack, cell count and worst paths
-``make pnr``        synthesis and layout of ``DESIGN`` (``rds_chain_array`` or ``rds_top``) on
-                    ASAP7, outside continuous integration, with its slack at both corners,
-                    unrouted nets and DRC count
-``make model``      builds the C reference model
-``make formal``     every ``formal`` test of the test list
-``make coverage``   every ``sim`` test in Verilator alone with coverage, merged and judged as in
-                    ``make ci``
-``make mutants``    the mutants of the units in ``dv/mutants/enabled.list``
-``make versions``   prints the version of every tool
-``make clean``      removes ``build/``
-==================  ============================================================================
+=====================  =============================================================================
+Target                 What it does
+=====================  =============================================================================
+``make ci``            ``lint``, the tests of ``test`` in both engines with coverage and ``formal``
+                       (side by side), ``elab`` and ``mutants``, as continuous integration runs them
+``make lint``          Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``,
+                       read as Verilog-2005
+``make test``          every ``sim`` and ``c`` test of the test list
+``make test-reduced``  the top-level tests of ``dv/tb/top/reduced.list`` in the simulator, with
+                       the traceback store of 512 anti-diagonals
+``make elab``          the synthesis design check on every top: no latch, combinational loop,
+                       undriven or multiply driven net
+``make synth``         synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
+                       slack, cell count and worst paths
+``make pnr``           synthesis and layout of ``DESIGN`` (``rds_chain_array`` or ``rds_top``) on
+                       ASAP7, outside continuous integration, with its slack at both corners,
+                       unrouted nets and DRC count
+``make model``         builds the C reference model
+``make formal``        every ``formal`` test of the test list
+``make coverage``      every ``sim`` test in Verilator alone with coverage, merged and judged as in
+                       ``make ci``
+``make mutants``       the mutants of the units in ``dv/mutants/enabled.list``
+``make versions``      prints the version of every tool
+``make clean``         removes ``build/``
+=====================  =============================================================================
 
 ``make ci`` runs all five of its targets even when one fails, so that you see every failure at
 once. ``JOBS`` sets how many tests run at a time (all cores by default). ``RTL_DIR`` points the
