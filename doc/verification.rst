@@ -989,14 +989,15 @@ models and no timing, from unknown register values:
 
 ``make gates DESIGN=rds_top`` ran the four tests two at a time:
 ``gates_xstart`` passed in 50.5 s, ``gates_top_one_queue`` in 138.8 s and
-``gates_top_reset_mid_tb`` in 171.4 s. ``gates_top_tb_directed`` fails
-after 207 s and is a known issue. Its job ``top_tb_zdrop_first_256`` in
-1x256 never completes, and the watchdog ends the test. The RTL of
-``syn/rds_top_reduced.f`` hangs in the same place, so the netlist is not the
-cause. Whether the RTL or the test is at fault with this store was not
-found. With the reduced store,
-``top_tb_part_2x128`` also hangs in the RTL, and ``top_tb_write_error`` gets
-a TB_DEPTH trap where it expects a write error.
+``gates_top_reset_mid_tb`` in 171.4 s. ``gates_top_tb_directed`` failed
+after 207 s, when its job ``top_tb_zdrop_first_256`` in 1x256 never
+completed and the watchdog ended the test. The RTL of
+``syn/rds_top_reduced.f`` stopped in the same place. The test was at fault.
+The case before it on queue 0 needs 799 anti-diagonals, so with a store of
+512 it traps with TB_DEPTH and halts the queue, and the test never skipped
+it. The test now waits for that halt and sends SKIP, and it passes on the
+reduced RTL. It has not been run on the netlist since, so it stays a known
+issue.
 
 To see that ``tb_xstart`` can fail, a copy of it that never asserts
 ``rst_n`` was run on the same netlist. It failed from the first cycle, with
