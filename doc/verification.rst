@@ -991,17 +991,20 @@ models and no timing, from unknown register values:
    * - ``gates_top_reset_mid_tb``
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
 
-``make gates DESIGN=rds_top`` ran the four tests two at a time:
-``gates_xstart`` passed in 50.5 s, ``gates_top_one_queue`` in 138.8 s and
-``gates_top_reset_mid_tb`` in 171.4 s. ``gates_top_tb_directed`` failed
-after 207 s, when its job ``top_tb_zdrop_first_256`` in 1x256 never
-completed and the watchdog ended the test. The RTL of
-``syn/rds_top_reduced.f`` stopped in the same place. The test was at fault.
-The case before it on queue 0 needs 799 anti-diagonals, so with a store of
-512 it traps with TB_DEPTH and halts the queue, and the test never skipped
-it. The test now waits for that halt and sends SKIP, and it passes on the
-reduced RTL. It has not been run on the netlist since, so it stays a known
-issue.
+``make gates DESIGN=rds_top`` ran the four tests two at a time, and all
+passed: ``gates_xstart`` in 17.3 s, ``gates_top_one_queue`` in 59.9 s,
+``gates_top_tb_directed`` in 102.5 s and ``gates_top_reset_mid_tb`` in
+103.7 s. An earlier version of ``top_tb_directed`` stopped in the case
+``top_tb_zdrop_first_256`` with this store, in the netlist as in the RTL.
+The test was at fault. The case before it on queue 0 needs 799
+anti-diagonals, so with a store of 512 it traps with TB_DEPTH and halts the
+queue, and the test never skipped it. The test now waits for that halt and
+sends SKIP.
+
+The close and statistics tests of the top-level testbench watch checkers
+and result writer signals by their RTL names. ``top_gates.f`` defines
+``RDS_GATE_LEVEL``, which leaves those watches out, so the testbench
+builds on a netlist. Those tests are not run at gate level.
 
 To see that ``tb_xstart`` can fail, a copy of it that never asserts
 ``rst_n`` was run on the same netlist. It failed from the first cycle, with

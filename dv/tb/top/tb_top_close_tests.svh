@@ -31,7 +31,9 @@
 `endif
   endfunction
 
+  // Watch the checkers on the RTL only, because a netlist keeps no checker
 `ifndef VERILATOR
+`ifndef RDS_GATE_LEVEL
   bit cover_trace = $test$plusargs("cover_trace");
   logic [ARRAYS-1:0] header_waiting;
   logic [ARRAYS-1:0] header_now;
@@ -70,6 +72,7 @@
       header_waiting <= header_blocked;
     end
   end
+`endif
 `endif
 
   // Job with a query of m and a target of n, so that the band is forced right or down

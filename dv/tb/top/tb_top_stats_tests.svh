@@ -187,6 +187,9 @@
     return queue_id * 65536 + seq % 65536;
   endfunction
 
+  // Watch the result writer on the RTL only
+  // A netlist keeps none of these names, and the gate-level runs leave out the tests that read them.
+`ifndef RDS_GATE_LEVEL
   always @(posedge clk) begin
     logic [`RDS_CTX_W-1:0] ctx;
     int key;
@@ -218,6 +221,7 @@
       end
     end
   end
+`endif
 
   function automatic longint job_cells(job_item job, int fate);
     int record[16];
