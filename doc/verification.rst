@@ -554,13 +554,14 @@ Proofs
      - the same harness with the trap unit, BMC to depth 24 with every
        input free and to depth 32 over the scripted run (bounded), and covers
        to depth 29
-   * - ``drain_bound_bmc``, ``drain_bound_cover``
+   * - ``drain_bound_proof``, ``drain_bound_bmc``, ``drain_bound_cover``
      - after a job ends on an anti-diagonal (its last, a Z-drop, a trap or an
        abort) while its group's next job waits in the feeder, the direction
        bytes of the next job's anti-diagonal 0 leave the core at most 21
        cycles after those of that anti-diagonal
-     - one 64-wide group with the array reduced to its pipeline, BMC to
-       depth 40 (bounded), and covers to depth 34
+     - one 64-wide group with the array reduced to its pipeline,
+       k-induction at depth 10 (unbounded), BMC of the property alone to
+       depth 40, and covers to depth 34
 
 The lane proof takes the neighbour lanes as inputs, so it needs the two
 cross-lane conditions of the chapter's argument as assumptions. With fully
@@ -868,32 +869,38 @@ edge scores after the first reduction stage. Every cell value, edge score
 and count is free, so a Z-drop can fire on any anti-diagonal of a job that
 allows it. The feeder's dispatch is not included. Jobs, squashes and stream
 events of the slots are free, and the dispatch loads a 64-wide job with both
-lengths from 1 and a legal mode into a free slot in any cycle.
+lengths from 1 to 32,768 and a legal mode into a free slot in any cycle.
 
 These assumptions are about the environment and follow the interface's
 conditions for the bound. Residues are always waiting, the traceback store
 never holds a job or a write, the writer takes every completion at once and
 the partition stays 4x64. Dispatch traps, which share the completion port
-with results, are left out. The proof watches one anti-diagonal, chosen
-freely among those whose direction bytes leave while the next job waits
-judged and unsquashed in a slot. If the job ends there, the direction bytes
-of the next job's anti-diagonal 0 must leave within 21 cycles. A squash that
-cuts the next job from its slot, or aborts it after the watched job ended,
-ends the watch, because the bound is stated for a dispatched job.
+with results, are left out. The proof watches one anti-diagonal of a job
+that has not yet ended, chosen freely among those whose direction bytes
+leave while the next job waits judged and unsquashed in a slot. If the job
+ends there, the direction bytes of the next job's anti-diagonal 0 must leave
+within 21 cycles. A squash that cuts the next job from its slot, or aborts it
+after the watched job ended, ends the watch, because the bound is stated for
+a dispatched job. The summary of the watched anti-diagonal reaches the
+commit stage 11 cycles after its bytes leave, so a job that has not ended on
+it 12 cycles after the bytes left went on past it, and the watch ends there.
+Two invariants of the proof back this (``a_watch_stage`` and ``a_term``).
 
-``drain_bound_bmc`` checks this to depth 40, that is steps 0 to 39 from
-reset. A window is checked whole when the direction bytes of the ending
-anti-diagonal leave by step 18, 21 steps before the last. Those of the first
-job's anti-diagonal 0 leave at step 11 at the earliest, so ends of the first
-job on its anti-diagonals 0 to 7 are checked, and ends of later jobs only
-where short jobs bring them before step 19. The bound is therefore not
-proved for every hand-over. PDR was tried on the same harness and had not
-finished after 30 minutes. The run took 398 s and the cover run 211 s.
-``drain_bound_cover`` reaches, to depth
-34, a next anti-diagonal 0 after an end on a Z-drop, on a trap other than an
-abort and on an abort (all at step 24), and on the last
-anti-diagonal (step 31), and one exactly 21 cycles after the end (step 32),
-which shows that the bound is tight.
+``drain_bound_proof`` shows the bound for every cycle from reset by
+k-induction at depth 10. The induction closes with about 60 invariants on
+the commands in flight, on the summaries in flight from the sample stage to
+the commit stage, on the maximum unit's front, stage pointers and commit
+point, on the termination reports, on the jobs not yet started at the commit
+point, on the sequencer's counters, on the steering results, on the feeder's
+slots and on the watch. They are compiled in only for this task
+(``RDS_DRAIN_BOUND_PROOF``), and each is proved with the bound. The run took
+88 to 100 s with yices. With the bound set to 20 in a scratch copy, the
+induction failed, and the cover at exactly 21 cycles shows that the bound is
+tight. ``drain_bound_bmc`` checks the property alone to depth 40 (104 to
+146 s). ``drain_bound_cover`` reaches, to depth 34, a next anti-diagonal 0
+after an end on a Z-drop, on a trap other than an abort and on an abort (all
+at step 24), and on the last anti-diagonal (step 31), and one exactly 21
+cycles after the end (step 32), in 113 to 134 s.
 
 In simulation the sequencer's share is ``p_next_issue`` in ``rds_seq_chk``.
 From the cycle in which the running job stops or sends its abort marker, a
