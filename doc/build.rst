@@ -219,8 +219,8 @@ Variable            Effect
 ==================  ============================================================================
 
 Keeping the units apart costs timing. With the settings of ``make gates-netlist DESIGN=rds_top``,
-synthesis took 2,607 s on the shared 8-core machine and wrote 1,914,430 cells and 166 macros with
-a worst slack of -40.4 ps, so it prints ``FAIL`` for its timing. Its netlist is still written and
+synthesis took 11 minutes with 2 threads (1,176 s of CPU, 4.9 GB) and wrote 1,912,923 cells and 166 macros with
+a worst slack of -85.2 ps, so it prints ``FAIL`` for its timing. Its netlist is still written and
 serves the proof and the gate-level runs, but it is not the netlist that goes to layout.
 
 To prove a routed netlist of the chain and array as a whole::

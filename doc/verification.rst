@@ -940,23 +940,25 @@ was changed to OR2 by hand. Its job exited with 1 and named that cell.
 The table gives the proofs of ``make equiv DESIGN=rds_top`` and ``make equiv
 DESIGN=rds_chain_array``, each on the netlist that synthesis wrote with the
 settings of ``make gates-netlist``, two threads a job on the shared 8-core
-machine. Cells are those of the job's own netlist modules, with the units
-below it as boxes. Every job exited with 0.
+machine. The ``rds_top`` jobs ran on the RTL of this version, and the
+``rds_chain_array`` jobs on the RTL before the traceback engine's job ready
+lost its reset term. Cells are those of the job's own netlist modules, with
+the units below it as boxes. Every job exited with 0.
 
 =====================  ======================  =========  ========  ============
 Design                 Job                     Cells      Time      Open values
 =====================  ======================  =========  ========  ============
-``rds_top``            ``rds_pe``              5,383      27 s      none
-``rds_top``            ``rds_array``           34,303     32 s      none
-``rds_top``            ``rds_chain``           24,855     36 s      none
-``rds_top``            ``rds_maxz``            7,587      10 s      any value
-``rds_top``            ``rds_tb``              135,565    248 s     any value
-``rds_top``            ``rds_qmgr``            57,365     153 s     none
-``rds_top``            ``rds_trap``            19,942     24 s      none
-``rds_top``            ``rds_wrback``          11,934     7 s       none
-``rds_top``            ``rds_profile``         25,804     49 s      none
-``rds_top``            ``rds_rdma``            7,293      6 s       any value
-``rds_top``            ``rds_top``, feeders    85,898     69 s      any value
+``rds_top``            ``rds_pe``              5,383      11 s      none
+``rds_top``            ``rds_array``           34,303     12 s      none
+``rds_top``            ``rds_chain``           24,943     9 s       none
+``rds_top``            ``rds_maxz``            7,588      2 s       any value
+``rds_top``            ``rds_tb``              135,154    130 s     any value
+``rds_top``            ``rds_qmgr``            57,813     45 s      none
+``rds_top``            ``rds_trap``            19,942     10 s      none
+``rds_top``            ``rds_wrback``          11,789     3 s       none
+``rds_top``            ``rds_profile``         25,806     15 s      none
+``rds_top``            ``rds_rdma``            7,308      3 s       any value
+``rds_top``            ``rds_top``, feeders    84,390     66 s      any value
 ``rds_chain_array``    ``rds_pe``              6,076      9 s       none
 ``rds_chain_array``    ``rds_chain_array``     99,196     121 s     none
 =====================  ======================  =========  ========  ============
