@@ -84,9 +84,9 @@ module rds_array_chk #(
       rst_n && advance_reg[0] |-> ((~diag_ok_reg) & up_ok_reg & left_ok_reg) == '0);
 
   // Band shape between neighbouring PEs
-  // The lane proof takes these for a PE and the PE before it. PE 0 reads a
-  // PE of another array, or the last PE of its own, and is left out of all
-  // but the column 1 rule below.
+  // The lane proof takes these for a PE and the PE before it. PE 0 is checked
+  // only in a 64-wide group, whose ring closes on the last PE of the same
+  // array. In a wider group it reads another array.
   logic [2*PES-1:0] kind_last;
   logic [2*PES-1:0] kind_before;
   logic [  PES-1:0] left_last;
@@ -131,10 +131,12 @@ module rds_array_chk #(
     else $error("rds_array: boundary lane of PE %0d outside -126 to 0", k);
   end
 
-  for (genvar k = 1; k < PES; k++) begin : g_band
-    wire normal = advance_reg[0] && (kind_reg[2*k+:2] == `RDS_CELL_NORMAL);
-    wire up_kind_normal = (kind_last[2*(k-1)+:2] == `RDS_CELL_NORMAL);
-    wire up_kind_row = (kind_last[2*(k-1)+:2] == `RDS_CELL_BND_ROW);
+  for (genvar k = 0; k < PES; k++) begin : g_band
+    localparam int UP = (k + PES - 1) % PES;
+    wire checked = (k != 0) || (band_i == `RDS_BAND_64);
+    wire normal = checked && advance_reg[0] && (kind_reg[2*k+:2] == `RDS_CELL_NORMAL);
+    wire up_kind_normal = (kind_last[2*UP+:2] == `RDS_CELL_NORMAL);
+    wire up_kind_row = (kind_last[2*UP+:2] == `RDS_CELL_BND_ROW);
 
     p_band_up_computed :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,20 +145,18 @@ module rds_array_chk #(
 
     p_band_up_keeps_left :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && normal && up_ok_reg[k] && diag_ok_reg[k] && up_kind_normal |-> left_last[k-1])
+        rst_n && normal && up_ok_reg[k] && diag_ok_reg[k] && up_kind_normal |-> left_last[UP])
     else $error("rds_array: PE %0d reads a new bottom row above it", k);
 
     p_band_row_zero_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && normal && up_ok_reg[k] && left_ok_reg[k] && up_kind_row
         && kind_last[2*k+:2] == `RDS_CELL_NORMAL
-        |-> kind_before[2*(k-1)+:2] == `RDS_CELL_BND_ROW)
+        |-> kind_before[2*UP+:2] == `RDS_CELL_BND_ROW)
     else $error("rds_array: row 0 above PE %0d follows another row", k);
   end
 
   // Column 1 reads column 0 from the top down
-  // PE 0 is checked only in a 64-wide group, whose ring closes on the last PE
-  // of the same array. In a wider group it reads another array.
   for (genvar k = 0; k < PES; k++) begin : g_band_column1
     localparam int UP = (k + PES - 1) % PES;
     wire checked = (k != 0) || (band_i == `RDS_BAND_64);
