@@ -17,14 +17,15 @@
 # Task band runs one sequencer into one array with a 64-wide band, the
 # smallest that the RTL allows, with the same job rules and every other
 # input free, so stalls, steering, aborts and resets come in any cycle. It
-# shows the seven band shape rules for a freely chosen PE from 1 to 63 and
-# the PE before it. The seventh says that the up neighbour of a column 1
-# cell that reads column 0 read column 0 as well. Invariants on the band
-# geometry and on the commands in flight make it inductive at depth 3, which
-# is unbounded. Task band shows these invariants, and task band_rules shows
-# the rules from them at depth 1. Task band_cover takes the invariants as
-# well and reaches a cell next to column 0, one below row 0, and a column 1
-# cell below another (row 2 at step 9).
+# shows the seven band shape rules for a freely chosen PE and the PE before
+# it on the ring, which for PE 0 is PE 63. The seventh says that the up
+# neighbour of a column 1 cell that reads column 0 read column 0 as well.
+# Invariants on the band geometry and on the commands in flight make it
+# inductive at depth 3, which is unbounded. Task band shows these
+# invariants, and task band_rules shows the rules from them at depth 1.
+# Task band_cover takes the invariants as well and reaches a cell next to
+# column 0, one below row 0, and a column 1 cell below another (row 2 at
+# step 9).
 
 [tasks]
 bnd_lane seq

@@ -3,7 +3,9 @@
 `include "rds_defs.vh"
 `include "rds_core_defs.vh"
 
-module rds_band_prop (
+module rds_band_prop #(
+    parameter int WIDTH = 64
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       job_valid_i,
@@ -27,15 +29,17 @@ module rds_band_prop (
     input logic                       tbj_dir_i,
     input logic                       tbj_block_i,
     input logic                       tbw_hold_i,
-    input logic [    `RDS_RING_W-1:0] ring_i,
-    input logic [                5:0] pick
+    input logic [                7:0] pick
 );
 
   localparam int PES = `RDS_ARRAY_PES;
+  localparam int ARRAYS = WIDTH / PES;
+  localparam int HALF = WIDTH / 2;
+  localparam int LAST = WIDTH - 1;
+  localparam int RW = `RDS_RING_W;
 
-  // One group of one array
-  wire [1:0] band = `RDS_BAND_64;
-  wire [1:0] position = 2'd0;
+  // One group of WIDTH / 64 arrays
+  wire [1:0] band = (WIDTH == 256) ? `RDS_BAND_256 : (WIDTH == 128) ? `RDS_BAND_128 : `RDS_BAND_64;
 
   logic job_ready_o;
   logic q_ready_o;
@@ -88,31 +92,42 @@ module rds_band_prop (
       .idle_o       (idle_o)
   );
 
-  logic [`RDS_RING_W-1:0] ring_o;
-  logic [`RDS_EDGE_W-1:0] edge_o;
-  logic [`RDS_PRT_W-1:0] part_o;
-  logic dir_valid_o;
-  logic [`RDS_DIAG_W-1:0] dir_d_o;
-  logic [511:0] dir_bytes_o;
-  logic dir_we_o;
-  logic [`RDS_TB_ADDR_W-1:0] dir_addr_o;
+  // Chain the arrays into one ring, as the chain switch does
+  logic [ARRAYS*RW-1:0] rings;
+  logic [2*WIDTH-1:0] kinds;
+  logic [WIDTH-1:0] up_oks;
+  logic [WIDTH-1:0] left_oks;
+  logic [WIDTH-1:0] diag_oks;
+  logic [WIDTH-1:0] advances;
+  logic [ARRAYS-1:0] cmd_valids;
 
-  rds_array array (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .band_i     (band),
-      .position_i (position),
-      .cmd_i      (cmd),
-      .ring_i     (ring_i),
-      .ring_o     (ring_o),
-      .edge_o     (edge_o),
-      .part_o     (part_o),
-      .dir_valid_o(dir_valid_o),
-      .dir_d_o    (dir_d_o),
-      .dir_bytes_o(dir_bytes_o),
-      .dir_we_o   (dir_we_o),
-      .dir_addr_o (dir_addr_o)
-  );
+  for (genvar a = 0; a < ARRAYS; a++) begin : g_array
+    localparam int PREVIOUS = (a + ARRAYS - 1) % ARRAYS;
+
+    rds_array array (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .band_i     (band),
+        .position_i (2'(a)),
+        .cmd_i      (cmd),
+        .ring_i     (rings[PREVIOUS*RW+:RW]),
+        .ring_o     (rings[a*RW+:RW]),
+        .edge_o     (),
+        .part_o     (),
+        .dir_valid_o(),
+        .dir_d_o    (),
+        .dir_bytes_o(),
+        .dir_we_o   (),
+        .dir_addr_o ()
+    );
+
+    assign kinds[a*2*PES+:2*PES] = array.kind_reg;
+    assign up_oks[a*PES+:PES] = array.up_ok_reg;
+    assign left_oks[a*PES+:PES] = array.left_ok_reg;
+    assign diag_oks[a*PES+:PES] = array.diag_ok_reg;
+    assign advances[a*PES+:PES] = array.advance_reg;
+    assign cmd_valids[a] = array.cmd_valid_reg;
+  end
 
   // Start in reset
   logic started = 1'b0;
@@ -145,43 +160,28 @@ module rds_band_prop (
     end
   end
 
-  // Pick one PE and the PE before it, and hold the choice
-  logic [5:0] pick_held;
+  // Pick one PE and the PE before it on the ring, and hold the choice
+  logic [7:0] pick_held;
+  logic [7:0] up_pick;
 
   always_ff @(posedge clk) pick_held <= pick;
 
   always_comb begin
-    assume (pick != 6'd0);
+    assume (int'(pick) < WIDTH);
     if (started) assume (pick == pick_held);
   end
 
-  wire advance = array.advance_reg[0];
-  logic [1:0] kind;
-  logic [1:0] up_kind;
-  logic up_ok;
-  logic left_ok;
-  logic diag_ok;
-  logic up_left_ok;
-  logic up_up_ok;
-  logic up_diag_ok;
+  assign up_pick = 8'((int'(pick) + LAST) % WIDTH);
 
-  always_comb begin
-    kind = `RDS_CELL_IDLE;
-    up_kind = `RDS_CELL_IDLE;
-    {up_ok, left_ok, diag_ok, up_left_ok, up_up_ok, up_diag_ok} = '0;
-    for (int k = 1; k < PES; k++) begin
-      if (pick == 6'(k)) begin
-        kind = array.kind_reg[2*k+:2];
-        up_kind = array.kind_reg[2*(k-1)+:2];
-        up_ok = array.up_ok_reg[k];
-        left_ok = array.left_ok_reg[k];
-        diag_ok = array.diag_ok_reg[k];
-        up_left_ok = array.left_ok_reg[k-1];
-        up_up_ok = array.up_ok_reg[k-1];
-        up_diag_ok = array.diag_ok_reg[k-1];
-      end
-    end
-  end
+  wire advance = advances[0];
+  wire [1:0] kind = kinds[2*pick+:2];
+  wire [1:0] up_kind = kinds[2*up_pick+:2];
+  wire up_ok = up_oks[pick];
+  wire left_ok = left_oks[pick];
+  wire diag_ok = diag_oks[pick];
+  wire up_left_ok = left_oks[up_pick];
+  wire up_up_ok = up_oks[up_pick];
+  wire up_diag_ok = diag_oks[up_pick];
 
   // Remember both PEs at the advance before, and the one before that
   logic [1:0] kind_last;
@@ -223,8 +223,8 @@ module rds_band_prop (
 `endif
 
   // Band geometry of the running job
-  // With a half width of 32, anti-diagonal l covers rows lo to lo + 63, and
-  // the cell bounds follow from lo, l and the lengths.
+  // Anti-diagonal l covers rows lo to lo + WIDTH - 1, and the cell bounds
+  // follow from lo, l and the lengths.
   int l;
   int lo;
   int m;
@@ -247,19 +247,20 @@ module rds_band_prop (
     if (started) begin
       a_offer_seen : `RDS_BAND_CHECK (seq.job_seen_reg == offer_open);
       a_init_last_l : `RDS_BAND_CHECK (32'(seq.init_last_l_reg) == last_m + last_n);
-      a_init_row_he : `RDS_BAND_CHECK (32'(seq.init_row_he_reg) == last_m + 31);
-      a_init_col_lo : `RDS_BAND_CHECK (32'(seq.init_col_lo_reg) == 30 - last_n);
+      a_init_row_he : `RDS_BAND_CHECK (32'(seq.init_row_he_reg) == last_m + HALF - 1);
+      a_init_col_lo : `RDS_BAND_CHECK (32'(seq.init_col_lo_reg) == HALF - 2 - last_n);
     end
     if (started && run) begin
       a_last_l : `RDS_BAND_CHECK (32'(seq.last_l_reg) == m + n && m >= 0 && n >= 0 && m <= `RDS_DNA_MAX_LEN
           && n <= `RDS_DNA_MAX_LEN);
       a_count : `RDS_BAND_CHECK (l >= 0 && l <= m + n + 1 && seq.flush_reg == (l == m + n + 1));
-      a_bottom : `RDS_BAND_CHECK (32'(seq.bottom_reg) == lo + 63);
+      a_bottom : `RDS_BAND_CHECK (32'(seq.bottom_reg) == lo + LAST);
       a_top_col : `RDS_BAND_CHECK (top_col == l - lo);
       a_row_lo : `RDS_BAND_CHECK (32'(seq.row_lo_reg) == 1 - lo);
       a_row_he : `RDS_BAND_CHECK (32'(seq.row_he_reg) == m + 1 - lo);
       a_col_lo : `RDS_BAND_CHECK (32'(seq.col_lo_reg) == top_col - n);
-      a_lo_range : `RDS_BAND_CHECK (lo >= -30 && top_col >= 30 && (lo == -30 || lo + 63 <= m));
+      a_lo_range : `RDS_BAND_CHECK (lo >= 2 - HALF && top_col >= HALF - 2
+          && (lo == 2 - HALF || lo + LAST <= m));
     end
   end
 
@@ -290,8 +291,8 @@ module rds_band_prop (
     int clo = c.lo;
     int cm = c.m;
     int cn = c.n;
-    return cl >= 0 && cl <= cm + cn + 1 && clo >= -30 && cl - clo >= 30
-        && (clo == -30 || clo + 63 <= cm) && cm >= 0 && cm <= `RDS_DNA_MAX_LEN
+    return cl >= 0 && cl <= cm + cn + 1 && clo >= 2 - HALF && cl - clo >= HALF - 2
+        && (clo == 2 - HALF || clo + LAST <= cm) && cm >= 0 && cm <= `RDS_DNA_MAX_LEN
         && cn >= 0 && cn <= `RDS_DNA_MAX_LEN && !(c.mu && c.ml)
         && (!c.dt || c.mu) && (!c.db || c.ml);
   endfunction
@@ -310,7 +311,7 @@ module rds_band_prop (
 
   // Cell of PE p under a command
   function automatic int cell_offset(cmd_t c, int p);
-    return (p - int'(c.lo)) & 63;
+    return (p - int'(c.lo)) & LAST;
   endfunction
 
   function automatic logic [1:0] cell_kind(cmd_t c, int p);
@@ -322,7 +323,7 @@ module rds_band_prop (
     if (c.what != CMD_GO) return `RDS_CELL_IDLE;
     if (i >= 1 && i <= int'(c.m) && j >= 1 && j <= int'(c.n)) return `RDS_CELL_NORMAL;
     if (p == 0 && clo <= 0 && cl <= int'(c.n)) return `RDS_CELL_BND_ROW;
-    if (p == (cl & 63) && cl >= 1 && cl <= int'(c.m) && cl - clo >= 0 && cl <= clo + 63)
+    if (p == (cl & LAST) && cl >= 1 && cl <= int'(c.m) && cl - clo >= 0 && cl <= clo + LAST)
       return `RDS_CELL_BND_COL;
     return `RDS_CELL_IDLE;
   endfunction
@@ -332,11 +333,11 @@ module rds_band_prop (
   endfunction
 
   function automatic logic cell_left_ok(cmd_t c, int p);
-    return !(cell_offset(c, p) == 63 && c.ml);
+    return !(cell_offset(c, p) == LAST && c.ml);
   endfunction
 
   function automatic logic cell_diag_ok(cmd_t c, int p);
-    return !((cell_offset(c, p) == 0 && c.dt) || (cell_offset(c, p) == 63 && c.db));
+    return !((cell_offset(c, p) == 0 && c.dt) || (cell_offset(c, p) == LAST && c.db));
   endfunction
 
   // Fields of the command register that the array decodes
@@ -351,7 +352,7 @@ module rds_band_prop (
     int clo = c.lo;
     int cm = c.m;
     int cn = c.n;
-    logic masks = data[`RDS_CMD_TOP] == 8'(clo & 63) && data[`RDS_CMD_MASK_UP] == c.mu
+    logic masks = data[`RDS_CMD_TOP] == 8'(clo & LAST) && data[`RDS_CMD_MASK_UP] == c.mu
         && data[`RDS_CMD_MASK_LEFT] == c.ml && data[`RDS_CMD_MASK_DTOP] == c.dt
         && data[`RDS_CMD_MASK_DBOT] == c.db;
     if (c.what == CMD_MARK)
@@ -362,8 +363,8 @@ module rds_band_prop (
           && data[`RDS_CMD_NLO] == bound((1 - clo > cl - clo - cn) ? 1 - clo : cl - clo - cn)
           && data[`RDS_CMD_NHE] == bound((cm + 1 - clo < cl - clo) ? cm + 1 - clo : cl - clo)
           && data[`RDS_CMD_ROW0_OK] == (clo <= 0 && cl <= cn)
-          && data[`RDS_CMD_COL0_OK] == (cl >= 1 && cl <= cm && cl - clo >= 0 && cl <= clo + 63)
-          && data[`RDS_CMD_COL0_POS] == 8'(cl & 63);
+          && data[`RDS_CMD_COL0_OK] == (cl >= 1 && cl <= cm && cl - clo >= 0 && cl <= clo + LAST)
+          && data[`RDS_CMD_COL0_POS] == 8'(cl & LAST);
     return 1'b1;
   endfunction
 
@@ -404,9 +405,11 @@ module rds_band_prop (
   end
 
   wire fresh0 = seq.cmd_valid_reg;
-  wire fresh1 = array.cmd_valid_reg;
+  wire fresh1 = cmd_valids[0];
   int pick_int;
+  int up_int;
   assign pick_int = int'(pick);
+  assign up_int = int'(up_pick);
 
   always_comb begin
     if (started) begin
@@ -419,7 +422,8 @@ module rds_band_prop (
       a_fresh1 : `RDS_BAND_CHECK (!fresh1 || (c1.what != CMD_NONE
           && p1 == (advance ? c2 : c3) && pp1 == (advance ? p2 : c4)));
       a_fresh2 : `RDS_BAND_CHECK (!advance || (c2.what != CMD_NONE && p2 == c3 && pp2 == c4));
-      a_all_advance : `RDS_BAND_CHECK (array.advance_reg == '0 || array.advance_reg == '1);
+      a_all_advance : `RDS_BAND_CHECK (advances == '0 || advances == '1);
+      a_all_fresh : `RDS_BAND_CHECK (cmd_valids == '0 || cmd_valids == '1);
 
       // Each command is sane and follows the one before
       a_sane : `RDS_BAND_CHECK ((c0.what != CMD_GO || cmd_sane(c0)) && (p0.what != CMD_GO || cmd_sane(p0))
@@ -433,15 +437,14 @@ module rds_band_prop (
 
       // Command registers hold what the recorded command encodes
       a_encoded0 : `RDS_BAND_CHECK (cmd_encoded(c0, seq.cmd_data_reg));
-      a_encoded1 : `RDS_BAND_CHECK (cmd_encoded(c1, array.cmd_reg));
 
       // The PE controls decode the command of stage 2
       if (c2.what != CMD_NONE) begin
-        a_decoded : `RDS_BAND_CHECK (kind == cell_kind(c2, pick_int) && up_kind == cell_kind(c2, pick_int - 1)
+        a_decoded : `RDS_BAND_CHECK (kind == cell_kind(c2, pick_int) && up_kind == cell_kind(c2, up_int)
             && up_ok == cell_up_ok(c2, pick_int) && left_ok == cell_left_ok(c2, pick_int)
-            && diag_ok == cell_diag_ok(c2, pick_int) && up_left_ok == cell_left_ok(c2, pick_int - 1)
-            && up_up_ok == cell_up_ok(c2, pick_int - 1)
-            && up_diag_ok == cell_diag_ok(c2, pick_int - 1));
+            && diag_ok == cell_diag_ok(c2, pick_int) && up_left_ok == cell_left_ok(c2, up_int)
+            && up_up_ok == cell_up_ok(c2, up_int)
+            && up_diag_ok == cell_diag_ok(c2, up_int));
       end
 
       // The remembered controls decode the commands of stages 3 and 4
@@ -450,11 +453,11 @@ module rds_band_prop (
             && !up_last && !up_left_last);
       end else begin
         a_last : `RDS_BAND_CHECK (kind_last == cell_kind(c3, pick_int)
-            && up_kind_last == cell_kind(c3, pick_int - 1) && up_last == cell_up_ok(c3, pick_int)
-            && up_left_last == (cell_left_ok(c3, pick_int - 1)
-                && (cell_diag_ok(c3, pick_int - 1) || !cell_up_ok(c3, pick_int - 1))));
+            && up_kind_last == cell_kind(c3, up_int) && up_last == cell_up_ok(c3, pick_int)
+            && up_left_last == (cell_left_ok(c3, up_int)
+                && (cell_diag_ok(c3, up_int) || !cell_up_ok(c3, up_int))));
       end
-      a_before : `RDS_BAND_CHECK (up_kind_before == cell_kind(c4, pick_int - 1));
+      a_before : `RDS_BAND_CHECK (up_kind_before == cell_kind(c4, up_int));
     end
 
     // The sequencer runs on from its last command
@@ -469,6 +472,13 @@ module rds_band_prop (
     if (started && run && l == 0) begin
       a_state_start : `RDS_BAND_CHECK (!seq.move_right_reg && !seq.move_down_reg
           && !seq.move_right_prev_reg && !seq.move_down_prev_reg);
+    end
+  end
+
+  // Each array holds the command of stage 1
+  for (genvar a = 0; a < ARRAYS; a++) begin : g_encoded
+    always_comb begin
+      if (started) a_encoded1 : `RDS_BAND_CHECK (cmd_encoded(c1, g_array[a].array.cmd_reg));
     end
   end
 
@@ -491,7 +501,8 @@ module rds_band_prop (
 
 `ifdef RDS_BAND_COVER
   // Reach the cells next to the boundary
-  // A masked neighbour needs 31 down moves or more and is not reached here.
+  // A masked neighbour needs HALF - 1 down moves or more and is not reached
+  // here.
   always_comb begin
     if (live && normal) begin
       c_left_column : cover (left_read && kind_last == `RDS_CELL_BND_COL);
