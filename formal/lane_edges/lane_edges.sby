@@ -26,6 +26,16 @@
 # Task band_cover takes the invariants as well and reaches a cell next to
 # column 0, one below row 0, and a column 1 cell below another (row 2 at
 # step 9).
+#
+# Task band128 runs the same harness on a group of two arrays, chained into
+# one ring as the chain switch does, with array a at position a and the one
+# sequencer leading. The chosen PE is any PE of the group, so the rules also
+# hold at each seam, where PE 0 of an array reads the last PE of the array
+# before it. The same invariants make it inductive at depth 3, and task
+# band128_rules shows the rules from them. Task band128_cover reaches the
+# cells of band_cover. Task band_seam_cover reaches a computed cell at PE 0
+# below a computed cell at PE 63, which needs row 64 and so 65
+# anti-diagonals or more.
 
 [tasks]
 bnd_lane seq
@@ -34,6 +44,10 @@ array_lane array
 band pair
 band_rules pair
 band_cover pair
+band128 pair
+band128_rules pair
+band128_cover pair
+band_seam_cover pair
 
 [options]
 bnd_lane: mode prove
@@ -48,6 +62,15 @@ band_rules: mode prove
 band_rules: depth 1
 band_cover: mode cover
 band_cover: depth 12
+band128: mode prove
+band128: depth 3
+band128_rules: mode prove
+band128_rules: depth 1
+band128_cover: mode cover
+band128_cover: depth 12
+band_seam_cover: mode cover
+band_seam_cover: depth 80
+band_seam_cover: vcd_sim on
 
 [engines]
 smtbmc bitwuzla
@@ -61,6 +84,10 @@ array: prep -top rds_array_lane_prop
 band: read_slang rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 band_rules: read_slang -D RDS_BAND_RULES rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 band_cover: read_slang -D RDS_BAND_RULES -D RDS_BAND_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band128: read_slang -G WIDTH=128 rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band128_rules: read_slang -G WIDTH=128 -D RDS_BAND_RULES rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band128_cover: read_slang -G WIDTH=128 -D RDS_BAND_RULES -D RDS_BAND_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band_seam_cover: read_slang -D RDS_BAND_RULES -D RDS_BAND_SEAM_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 pair: prep -top rds_band_prop
 array: flatten
 pair: flatten

@@ -512,4 +512,15 @@ module rds_band_prop #(
   end
 `endif
 
+`ifdef RDS_BAND_SEAM_COVER
+  // Reach a computed cell at PE 0 of an array below a computed cell
+  // Row 64 is the first computed row that PE 0 of an array holds, so this
+  // takes 65 anti-diagonals or more.
+  always_comb begin
+    if (live && normal) begin
+      c_seam : cover (int'(pick) % PES == 0 && up_ok && up_was_normal);
+    end
+  end
+`endif
+
 endmodule
