@@ -27,15 +27,22 @@
 # column 0, one below row 0, and a column 1 cell below another (row 2 at
 # step 9).
 #
-# Task band128 runs the same harness on a group of two arrays, chained into
-# one ring as the chain switch does, with array a at position a and the one
-# sequencer leading. The chosen PE is any PE of the group, so the rules also
-# hold at each seam, where PE 0 of an array reads the last PE of the array
-# before it. The same invariants make it inductive at depth 3, and task
-# band128_rules shows the rules from them. Task band128_cover reaches the
-# cells of band_cover. Task band_seam_cover reaches a computed cell at PE 0
-# below a computed cell at PE 63, which needs row 64 and so 65
-# anti-diagonals or more.
+# Tasks band128 and band256 run the same harness on a group of two and of
+# four arrays, chained into one ring as the chain switch does, with array a
+# at position a and the one sequencer leading. The chosen PE is any PE of
+# the group, so the rules also hold at each seam, where PE 0 of an array
+# reads the last PE of the array before it. The same invariants make both
+# inductive at depth 3, and tasks band128_rules and band256_rules show the
+# rules from them. Task band128_cover reaches the cells of band_cover. Task
+# band_seam_cover reaches a computed cell at PE 0 below a computed cell at
+# PE 63, which needs row 64 and so 65 anti-diagonals or more, and task
+# band128_seam_cover reaches the same at PE 0 of the second array.
+#
+# Tasks band256, band256_rules and band128_seam_cover are left out of the
+# test list to keep continuous integration short, and must be run by hand
+# after a change to the sequencer or the array. The induction of band256
+# took 78 minutes and band128_seam_cover 29 minutes on an otherwise busy
+# machine.
 
 [tasks]
 bnd_lane seq
@@ -48,6 +55,9 @@ band128 pair
 band128_rules pair
 band128_cover pair
 band_seam_cover pair
+band128_seam_cover pair
+band256 pair
+band256_rules pair
 
 [options]
 bnd_lane: mode prove
@@ -71,6 +81,13 @@ band128_cover: depth 12
 band_seam_cover: mode cover
 band_seam_cover: depth 80
 band_seam_cover: vcd_sim on
+band128_seam_cover: mode cover
+band128_seam_cover: depth 80
+band128_seam_cover: vcd_sim on
+band256: mode prove
+band256: depth 3
+band256_rules: mode prove
+band256_rules: depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -88,6 +105,9 @@ band128: read_slang -G WIDTH=128 rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v
 band128_rules: read_slang -G WIDTH=128 -D RDS_BAND_RULES rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 band128_cover: read_slang -G WIDTH=128 -D RDS_BAND_RULES -D RDS_BAND_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 band_seam_cover: read_slang -D RDS_BAND_RULES -D RDS_BAND_SEAM_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band128_seam_cover: read_slang -G WIDTH=128 -D RDS_BAND_RULES -D RDS_BAND_SEAM_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band256: read_slang -G WIDTH=256 rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
+band256_rules: read_slang -G WIDTH=256 -D RDS_BAND_RULES rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 pair: prep -top rds_band_prop
 array: flatten
 pair: flatten
