@@ -36,15 +36,15 @@ endef
 RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) --jobs $(JOBS) \
   --sim-command "$(abspath $(SIM_RUN))"
 
-.PHONY: ci lint test test-reduced elab synth pnr model formal coverage mutants util clean versions \
-  gates-netlist equiv gates
+.PHONY: ci lint test test-reduced elab synth pnr model formal formal-ci coverage mutants util clean \
+  versions gates-netlist equiv gates
 
 # The proofs run beside the tests, and their lines follow the tests' lines. Every sim test runs
 # in both engines, and the Verilator runs measure coverage.
 ci:
 	@mkdir -p $(BUILD_DIR); status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory formal > $(BUILD_DIR)/ci_formal.log 2>&1 & formal=$$!; \
+	$(MAKE) --no-print-directory formal-ci > $(BUILD_DIR)/ci_formal.log 2>&1 & formal=$$!; \
 	$(RUN_TESTS) --kinds sim,c --engine both --build $(BUILD_DIR)/tests $(COVERAGE_OPTIONS) || status=1; \
 	wait $$formal || status=1; cat $(BUILD_DIR)/ci_formal.log; \
 	for target in elab mutants; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
@@ -80,7 +80,12 @@ util:
 	@python3 dv/run_tests.py --list dv/tb/top/util.list --known $(KNOWN_ISSUES) --kinds sim --jobs 1 \
 	  --timeout 7200 --build $(BUILD_DIR)/util --sim-command "$(abspath $(SIM_RUN))"
 
-formal:
+formal: formal-ci
+	@python3 dv/run_tests.py --list formal/long.list --known $(KNOWN_ISSUES) --kinds formal --jobs $(JOBS) \
+	  --build $(BUILD_DIR)/formal-long
+
+# The proofs of the test list, which continuous integration runs
+formal-ci:
 	@$(RUN_TESTS) --kinds formal --build $(BUILD_DIR)/formal
 
 # Line and branch coverage of the RTL, with the exclusions of COVERAGE_CONFIG

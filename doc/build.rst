@@ -27,7 +27,10 @@ Target                 What it does
                        ASAP7, outside continuous integration, with its slack at both corners,
                        unrouted nets and DRC count
 ``make model``         builds the C reference model
-``make formal``        every ``formal`` test of the test list
+``make formal-ci``     every ``formal`` test of the test list, as ``make ci`` runs them
+``make formal``        the same, then the longer proofs of ``formal/long.list`` (the band shape of
+                       the 128- and 256-wide bands and the seam covers), which ``make ci`` leaves
+                       out for their run time
 ``make coverage``      every ``sim`` test in Verilator alone with coverage, merged and judged as in
                        ``make ci``
 ``make mutants``       the mutants of the units in ``dv/mutants/enabled.list``
@@ -35,9 +38,10 @@ Target                 What it does
 ``make clean``         removes ``build/``
 =====================  =============================================================================
 
-``make ci`` runs all five of its targets even when one fails, so that you see every failure at
-once. ``JOBS`` sets how many tests run at a time (all cores by default). ``RTL_DIR`` points the
-lint and design check at another folder, which you can use to try the flow on a scratch design.
+``make ci`` runs all five of its targets (lint, the tests, ``formal-ci``, the design check and the
+mutants) even when one fails, so that you see every failure at once. ``JOBS`` sets how many tests
+run at a time (all cores by default). ``RTL_DIR`` points the lint and design check at another
+folder, which you can use to try the flow on a scratch design.
 
 File lists
 ----------
