@@ -506,13 +506,26 @@ Proofs
        one sequencer through one array
      - a 64-wide band, induction at depth 3 (unbounded)
    * - ``band_shape_rules``
-     - the six band shape rules of the link proofs hold for every PE from 1
-       to 63 and the PE before it, given those invariants
+     - the seven band shape rules of the link proofs hold for every PE and
+       the PE before it on the ring (PE 63 for PE 0), given those
+       invariants
      - induction at depth 1 (unbounded)
    * - ``band_shape_cover``
-     - under the same invariants, a cell next to column 0 and a cell below
-       row 0 are reached
+     - under the same invariants, a cell next to column 0, a cell below
+       row 0 and a column 1 cell below another are reached
      - covers to depth 12
+   * - ``band_shape_128_proof``, ``band_shape_128_rules``,
+       ``band_shape_128_cover``, ``band_shape_256_proof``,
+       ``band_shape_256_rules``
+     - the same invariants and rules for every PE of a group of two and of
+       four chained arrays, so also at each seam, where PE 0 of an array
+       reads the last PE of the array before it
+     - 128- and 256-wide bands, induction at depth 3 and 1 (unbounded),
+       covers to depth 12, outside continuous integration
+   * - ``band_seam_cover``, ``band_seam_128_cover``
+     - a computed cell at PE 0 below a computed cell at PE 63, in a 64-wide
+       band and at the seam of a 128-wide band
+     - covers to depth 80, outside continuous integration
    * - ``param_set_proof``, ``param_set_bmc``
      - no row of a parameter set is written while its count is nonzero
      - PDR (unbounded), and BMC to depth 48
@@ -638,10 +651,13 @@ The link proofs assume the following, and nothing else about lane values:
   section: an up neighbour in band is a computed or row 0 cell, a left
   neighbour in band is the PE's own last cell, a masked diagonal leaves one
   neighbour, a row that lost its up neighbour never regains it, the row
-  above is a new bottom row only after a single down move, and row 0 stays
-  in one PE. This is discharged for the 64-wide band by
-  ``band_shape_proof`` and ``band_shape_rules``. The 128- and 256-wide
-  bands, and PE 0 of each array, are checked in simulation only.
+  above is a new bottom row only after a single down move, row 0 stays
+  in one PE, and the up neighbour of a column 1 cell that reads column 0
+  read column 0 too. This is discharged for every PE of the 64-wide band,
+  PE 0 included, by ``band_shape_proof`` and ``band_shape_rules``, and for
+  every PE of the 128- and 256-wide bands, seams included, by the proofs of
+  ``formal/long.list``, which ``make formal`` runs and continuous
+  integration leaves out for their run time.
 
 The boundary lane proofs assume only the environment. An offered job holds
 still until the sequencer takes it or it is withdrawn, which the sequencer
@@ -661,12 +677,22 @@ freely and held, and the PE before it. Ghost registers follow each command
 from the sequencer through the array's command register to the PE controls,
 with the anti-diagonal, top row, lengths and moves that formed it and the
 two commands issued before it. ``band_shape_proof`` shows these
-invariants, and took 702 s on one core. ``band_shape_rules`` takes them as
+invariants, and took 671 to 729 s on one core. ``band_shape_rules`` takes them as
 assumptions, which is sound because the first proof holds them in every
 reachable state, and shows the rules, which are then a matter of the band
 geometry of three successive anti-diagonals. One induction over both took
 16 minutes. A masked neighbour needs at
 least 31 down moves in a 64-wide band, so the cover does not reach one.
+
+The harness takes the band width as a parameter and chains two or four
+arrays into one ring as the chain switch does, array ``a`` at position
+``a`` and the one sequencer leading, and the chosen PE is any PE of the
+group. The same invariants close the induction at every width. On the
+shared machine the 128-wide induction took 1,192 s and the 256-wide one
+4,688 s, and the rules took 29 to 70 s. A computed cell at PE 0 below one
+at PE 63 needs row 64, so the seam covers run to depth 80 and reach it at
+step 71 (847 to 1,075 s for the 64-wide band, 1,723 s at the seam of the
+128-wide band).
 
 The two edge conditions that remain assumed are checked in simulation by
 every test. They hold because a gap into ``(i, 1)`` from row ``i - l``
@@ -687,8 +713,9 @@ neither. The PE checker holds
 ``cross_lane_row`` and ``cross_lane_column``, which check the edge
 conditions with all other cells. The array checker holds the band shape
 assertions for every band. Those between two PEs are checked for PEs 1 to
-63 of each array only, because PE 0 reads another array or the last PE of
-its own. The PE checker also holds the left and up groups and the range
+63 of each array and for PE 0 of a 64-wide group, whose up neighbour is PE
+63 of the same array. PE 0 of the second and later arrays of a wider group
+reads another array, which a checker bound to one array does not see. The PE checker also holds the left and up groups and the range
 group for computed cells (``gap_state_own_costs``). The column and row
 groups need the up neighbour's own history, which the PE checker does not
 see, so only the proof covers them.
