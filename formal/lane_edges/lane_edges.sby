@@ -4,15 +4,33 @@
 # holds still until it is taken or withdrawn and its lengths lie within the
 # specification's limits. The gap costs are any 6-bit values.
 #
-# Task bnd_lane shows that every command carries a boundary lane in
-# [-126, 0]. Invariants on the gap pipeline make it inductive at depth 1,
-# which is unbounded. Task bnd_lane_cover reaches the lane -126 and a lane
-# of -1 several anti-diagonals in.
+# Ghost registers follow the anti-diagonal count l of the running job and of
+# the command in cmd_data_reg, and the sums of e1 and e2 that the gap
+# pipeline adds up. Task bnd_lane shows the gap pipeline and the lane of
+# every valid command exactly in terms of these sums, that consecutive valid
+# commands have counts l and l + 1, or l and 0 when a job was taken between
+# them, and that a command with l < 2 marks no normal cell. It has no
+# multiplication and is inductive at depth 1. Task bnd_lane_product takes
+# these invariants and shows that the sums are l*e1 and l*e2. The solver
+# does not carry a product through the multiplexer that picks the next
+# count, so the task assumes the step of a product, an identity of 32-bit
+# arithmetic. Task bnd_lane_exact takes both and shows that every valid
+# command carries the lane g(l-1) - g(l) of its own mode and gaps. Task
+# bnd_lane_cover reaches the lane -126, a lane of -1 several anti-diagonals
+# in, and the lane where a two-piece g changes piece.
 #
-# Task array_lane takes that as the contract on the command of rds_array,
-# whose input is always the command of one sequencer, and shows that every
-# PE on a boundary cell reads a lane in [-126, 0]. It is inductive at depth
-# 1. The PEs lie outside the cone of the properties and are removed.
+# Task array_lane takes those results as the contract on the command of
+# rds_array, with the count of each command as a free input beside it. It
+# shows for every PE at an advance that the anti-diagonal d = l - 2 of the
+# command that drove its controls follows the last one or starts again at
+# -2, that a normal cell has d >= 0, and that a boundary cell reads the lane
+# lane(d) of the mode and gaps that the PE reads. On the way it shows that
+# every PE reads the mode, gaps and lane of that command. It is inductive at
+# depth 1. The PEs lie outside the cone of the properties and are removed.
+#
+# These tasks restart the solver for every check. In incremental mode it
+# keeps the registers of the two cycles of the induction step apart, and
+# the step had no answer after 15 minutes.
 #
 # Task band runs one sequencer into one array with a 64-wide band, the
 # smallest that the RTL allows, with the same job rules and every other
@@ -25,9 +43,11 @@
 # column 0 and one below row 0.
 
 [tasks]
-bnd_lane seq
+bnd_lane seq restart
+bnd_lane_product seq restart
+bnd_lane_exact seq restart
 bnd_lane_cover seq
-array_lane array
+array_lane array restart
 band pair
 band_rules pair
 band_cover pair
@@ -35,8 +55,12 @@ band_cover pair
 [options]
 bnd_lane: mode prove
 bnd_lane: depth 1
+bnd_lane_product: mode prove
+bnd_lane_product: depth 1
+bnd_lane_exact: mode prove
+bnd_lane_exact: depth 1
 bnd_lane_cover: mode cover
-bnd_lane_cover: depth 10
+bnd_lane_cover: depth 14
 array_lane: mode prove
 array_lane: depth 1
 band: mode prove
@@ -47,10 +71,13 @@ band_cover: mode cover
 band_cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+~restart: smtbmc bitwuzla
+restart: smtbmc bitwuzla -- --noincr
 
 [script]
 bnd_lane: read_slang rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
+bnd_lane_product: read_slang -D RDS_SEQ_LANE_PRODUCT rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
+bnd_lane_exact: read_slang -D RDS_SEQ_LANE_EXACT rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 bnd_lane_cover: read_slang -D RDS_SEQ_LANE_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 seq: prep -top rds_seq_lane_prop
 array: read_slang rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_lane_prop.sv --top rds_array_lane_prop

@@ -9,11 +9,12 @@ module rds_array_lane_prop (
     input logic [            1:0] band_i,
     input logic [            1:0] position_i,
     input logic [ `RDS_CMD_W-1:0] cmd_i,
-    input logic [`RDS_RING_W-1:0] ring_i
+    input logic [`RDS_RING_W-1:0] ring_i,
+    input logic [           17:0] l_i
 );
 
   localparam int PES = `RDS_ARRAY_PES;
-  localparam int LANE_MIN = -126;
+  localparam int COUNT_MAX = 2 * `RDS_DNA_MAX_LEN + 1;
 
   logic [`RDS_RING_W-1:0] ring_o;
   logic [`RDS_EDGE_W-1:0] edge_o;
@@ -50,27 +51,191 @@ module rds_array_lane_prop (
     if (!started) assume (!rst_n);
   end
 
-  // Take the sequencer's boundary lane contract
-  wire signed [`RDS_LANE_W-1:0] cmd_lane = cmd_i[`RDS_CMD_BND_LANE];
-  wire signed [`RDS_LANE_W-1:0] reg_lane = dut.cmd_reg[`RDS_CMD_BND_LANE];
+  // Gap cost and boundary lane
+  // Each function is one expression and is called from a continuous
+  // assignment, so that a cost formed twice is one term to the solver. The
+  // lane forms both costs from the one product (d + 2) * e of each gap.
+  function automatic int product_cost(int count, int product1, int product2, int q1, int q2);
+    return (count == 0) ? 0 : (q1 + product1 < q2 + product2) ? q1 + product1 : q2 + product2;
+  endfunction
 
-  always_comb begin
-    if (cmd_i[`RDS_CMD_VALID]) assume (cmd_lane >= LANE_MIN && cmd_lane <= 0);
+  function automatic int product_lane(int d, logic [1:0] mode, int product1, int product2,
+                                      int q1, int e1, int q2, int e2);
+    return (mode == `RDS_MODE_LOCAL || d == -2) ? 0
+        : product_cost(d + 1, product1 - e1, product2 - e2, q1, q2)
+        - product_cost(d + 2, product1, product2, q1, q2);
+  endfunction
+
+  function automatic int lane_of(int d, logic [1:0] mode, int q1, int e1, int q2, int e2);
+    return product_lane(d, mode, (d + 2) * e1, (d + 2) * e2, q1, e1, q2, e2);
+  endfunction
+
+  // Lane of anti-diagonal count - 2 from a mode and four gap costs
+  function automatic int fields_lane(int count, logic [4*`RDS_GAP_W+1:0] fields);
+    return lane_of(count - 2, fields[4*`RDS_GAP_W+:2], 32'(fields[0+:`RDS_GAP_W]),
+                   32'(fields[`RDS_GAP_W+:`RDS_GAP_W]), 32'(fields[2*`RDS_GAP_W+:`RDS_GAP_W]),
+                   32'(fields[3*`RDS_GAP_W+:`RDS_GAP_W]));
+  endfunction
+
+  function automatic logic [4*`RDS_GAP_W+1:0] command_fields(logic [`RDS_CMD_W-1:1] data);
+    return {data[`RDS_CMD_MODE], data[`RDS_CMD_E2], data[`RDS_CMD_Q2], data[`RDS_CMD_E1],
+            data[`RDS_CMD_Q1]};
+  endfunction
+
+  // Widen the commands
+  wire in_valid = cmd_i[`RDS_CMD_VALID];
+  wire [`RDS_CMD_W-1:1] in_data = cmd_i[`RDS_CMD_W-1:1];
+  wire [`RDS_CMD_W-1:1] stage_data = dut.cmd_reg;
+  wire [4*`RDS_GAP_W+1:0] in_fields = command_fields(in_data);
+  int in_count;
+  int in_lane;
+  int stage_lane;
+
+  assign in_count = 32'(l_i);
+  assign in_lane = 32'(signed'(cmd_i[`RDS_CMD_BND_LANE]));
+  assign stage_lane = 32'(signed'(stage_data[`RDS_CMD_BND_LANE]));
+
+  // Follow the count of the last valid command and of each stage
+  int in_last;
+  logic in_seen;
+  int stage_count;
+  int pe_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_seen <= 1'b0;
+    else if (in_valid) begin
+      in_seen <= 1'b1;
+      in_last <= in_count;
+    end
+    stage_count <= in_count;
+    pe_count <= stage_count;
   end
 
-  // Lane of a registered command
+  // Copy the mode and gaps of the registered command
+  // The solver sees the copy as one register, where it sees the command
+  // register in pieces. The copy starts equal to the command register.
+  logic [4*`RDS_GAP_W+1:0] stage_fields;
+
+  always_ff @(posedge clk) stage_fields <= in_fields;
+
   always_comb begin
-    if (started && dut.cmd_valid_reg) a_reg_lane : assert (reg_lane >= LANE_MIN && reg_lane <= 0);
+    if (!started) assume (stage_fields == command_fields(stage_data));
   end
 
-  // Boundary lane of every PE on a boundary cell
+  int in_expected;
+  int stage_expected;
+
+  assign in_expected = fields_lane(in_count, in_fields);
+  assign stage_expected = fields_lane(stage_count, stage_fields);
+
+  // Take the sequencer's proof as the contract on the command
+  always_comb begin
+    if (in_valid) begin
+      assume (in_count <= COUNT_MAX);
+      assume (in_lane == in_expected);
+      if (in_count < 2) assume (in_data[`RDS_CMD_NHE] <= in_data[`RDS_CMD_NLO]);
+      if (!in_seen) assume (in_count == 0);
+      else assume (in_count == in_last + 1 || in_count == 0);
+    end
+  end
+
+  // Registered command
+  always_comb begin
+    a_stage_copy : assert (stage_fields == command_fields(stage_data));
+    if (started && dut.cmd_valid_reg) begin
+      a_stage_count : assert (stage_count >= 0 && stage_count <= COUNT_MAX);
+      a_stage_lane : assert (stage_lane == stage_expected);
+      if (stage_count < 2) begin
+        a_stage_no_normal : assert (stage_data[`RDS_CMD_NHE] <= stage_data[`RDS_CMD_NLO]);
+      end
+    end
+  end
+
+  // Copy the command that drove the PE controls
+  logic [4*`RDS_GAP_W+1:0] pe_fields;
+  logic [`RDS_LANE_W-1:0] pe_lane_field;
+  int pe_lane;
+  int pe_expected;
+
+  always_ff @(posedge clk) begin
+    pe_fields <= stage_fields;
+    pe_lane_field <= stage_data[`RDS_CMD_BND_LANE];
+  end
+
+  assign pe_lane = 32'(signed'(pe_lane_field));
+  assign pe_expected = fields_lane(pe_count, pe_fields);
+
+  // Lane of the command at an advance
+  always_comb begin
+    if (started && dut.advance_reg[0]) a_pe_lane : assert (pe_lane == pe_expected);
+  end
+
+  // Follow the anti-diagonal of the last advance
+  // Every PE advances with PE 0, which a_advance_same shows, so one ghost
+  // serves them all.
+  wire advance = dut.advance_reg[0];
+  logic seen;
+  int d;
+  int last_d;
+
+  assign d = pe_count - 2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) seen <= 1'b0;
+    else if (advance) begin
+      seen   <= 1'b1;
+      last_d <= d;
+    end
+  end
+
+  // Tie the stages to the last command taken
+  wire prior_seen = advance || seen;
+  int prior_count;
+  int latest_count;
+
+  assign prior_count = advance ? pe_count : last_d + 2;
+  assign latest_count = dut.cmd_valid_reg ? stage_count : prior_count;
+
+  always_comb begin
+    if (started) begin
+      a_advance_same : assert (dut.advance_reg == '0 || dut.advance_reg == '1);
+      a_seen : assert (in_seen == (dut.cmd_valid_reg || prior_seen));
+      if (in_seen) a_latest : assert (in_last == latest_count);
+      if (dut.cmd_valid_reg) begin
+        a_stage_next : assert (stage_count == 0 || (prior_seen && stage_count == prior_count + 1));
+      end
+    end
+  end
+
+  // Every PE
   for (genvar k = 0; k < PES; k++) begin : g_pe
-    wire [1:0] kind = dut.kind_reg[2*k+:2];
-    wire signed [`RDS_LANE_W-1:0] lane = dut.bnd_lane_copies[k*`RDS_LANE_W+:`RDS_LANE_W];
-    wire boundary = dut.advance_reg[k] && (kind == `RDS_CELL_BND_ROW || kind == `RDS_CELL_BND_COL);
+    localparam int GROUP = k / (PES / 8);
 
+    wire [1:0] kind = dut.kind_reg[2*k+:2];
+    wire [1:0] mode = dut.mode_copies[GROUP*2+:2];
+    wire [4*`RDS_GAP_W-1:0] gaps = dut.gaps_copies[k*4*`RDS_GAP_W+:4*`RDS_GAP_W];
+    wire [`RDS_LANE_W-1:0] lane = dut.bnd_lane_copies[k*`RDS_LANE_W+:`RDS_LANE_W];
+    int lane_read;
+    int lane_expected;
+
+    assign lane_read = 32'(signed'(lane));
+    assign lane_expected = fields_lane(pe_count, {mode, gaps});
+
+    // Read the command's own mode, gaps and lane
     always_comb begin
-      if (started && rst_n && boundary) a_boundary_lane : assert (lane >= LANE_MIN && lane <= 0);
+      if (started) a_pe_copy : assert ({mode, gaps} == pe_fields && lane == pe_lane_field);
+    end
+
+    // Anti-diagonal, kind and lane at an advance
+    always_comb begin
+      if (started && dut.advance_reg[k]) begin
+        a_d_range : assert (d >= -2 && d <= COUNT_MAX - 2);
+        a_d_next : assert (d == -2 || (seen && d == last_d + 1));
+        if (kind == `RDS_CELL_NORMAL) a_normal : assert (d >= 0);
+        if (kind == `RDS_CELL_BND_ROW || kind == `RDS_CELL_BND_COL) begin
+          a_boundary_lane : assert (lane_read == lane_expected);
+        end
+      end
     end
   end
 
