@@ -28,7 +28,8 @@ module rds_array_chk #(
     input logic [GROUPS*`RDS_PROF_ROW_W-1:0] prow_copies,
     input logic [GROUPS*`RDS_SYM_W-1:0] tsym_copies,
     input logic [PES*4*`RDS_GAP_W-1:0] gaps_copies,
-    input logic [PES*`RDS_LANE_W-1:0] bnd_lane_copies
+    input logic [PES*`RDS_LANE_W-1:0] bnd_lane_copies,
+    input logic [`RDS_DIAG_W-1:0] b_d_reg
 );
 
   // Count PEs holding one cell kind
@@ -37,6 +38,25 @@ module rds_array_chk #(
     for (int k = 0; k < PES; k++) if (kinds[2*k+:2] == kind) n++;
     return n;
   endfunction
+
+  // Gap cost g(l) of a job and the boundary lane of anti-diagonal d
+  function automatic int gap_cost(int count, logic [4*`RDS_GAP_W-1:0] gaps);
+    int first = int'(gaps[0+:`RDS_GAP_W]) + count * int'(gaps[`RDS_GAP_W+:`RDS_GAP_W]);
+    int second = int'(gaps[2*`RDS_GAP_W+:`RDS_GAP_W]) +
+        count * int'(gaps[3*`RDS_GAP_W+:`RDS_GAP_W]);
+    if (count == 0) return 0;
+    return (first < second) ? first : second;
+  endfunction
+
+  function automatic int lane_of(int d, logic [1:0] mode, logic [4*`RDS_GAP_W-1:0] gaps);
+    if (mode == `RDS_MODE_LOCAL || d == -2) return 0;
+    return gap_cost(d + 1, gaps) - gap_cost(d + 2, gaps);
+  endfunction
+
+  // Read the anti-diagonal of the cells as a signed number. A boundary cell
+  // lies on anti-diagonal -2 to RDS_DNA_MAX_LEN - 2, where this is exact.
+  int cell_d;
+  assign cell_d = int'($signed(b_d_reg));
 
   // Properties also take the sampled rst_n, because disable iff reads the live
   // reset, which is high again at the edge that ends a reset.
@@ -122,11 +142,16 @@ module rds_array_chk #(
         |-> up_last[k])
     else $error("rds_array: the row of PE %0d regained its up neighbour", k);
 
+    wire signed [`RDS_LANE_W-1:0] lane = bnd_lane_copies[k*`RDS_LANE_W+:`RDS_LANE_W];
+    int lane_expected;
+    assign lane_expected = lane_of(cell_d, mode_copies[(k/(PES/GROUPS))*2+:2],
+                                   gaps_copies[k*4*`RDS_GAP_W+:4*`RDS_GAP_W]);
+
     p_boundary_lane_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && boundary |-> $signed(bnd_lane_copies[k*`RDS_LANE_W+:`RDS_LANE_W]) >= -126
-        && $signed(bnd_lane_copies[k*`RDS_LANE_W+:`RDS_LANE_W]) <= 0)
-    else $error("rds_array: boundary lane of PE %0d outside -126 to 0", k);
+        rst_n && boundary |-> int'(lane) == lane_expected)
+    else $error("rds_array: boundary lane %0d of PE %0d on anti-diagonal %0d, expected %0d",
+                $sampled(lane), k, $sampled(cell_d), $sampled(lane_expected));
   end
 
   for (genvar k = 1; k < PES; k++) begin : g_band
@@ -213,5 +238,6 @@ bind rds_array rds_array_chk u_rds_array_chk (
     .prow_copies  (prow_copies),
     .tsym_copies  (tsym_copies),
     .gaps_copies  (gaps_copies),
-    .bnd_lane_copies(bnd_lane_copies)
+    .bnd_lane_copies(bnd_lane_copies),
+    .b_d_reg      (b_d_reg)
 );

@@ -135,12 +135,50 @@ module rds_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && is_flush |-> !need_q && !need_t);
 
-  // Boundary lane within the range of the specification
+  // Gap cost g(l) of a job and the boundary lane of anti-diagonal d
+  function automatic int gap_cost(int count, logic [4*`RDS_GAP_W-1:0] gaps);
+    int first = int'(gaps[0+:`RDS_GAP_W]) + count * int'(gaps[`RDS_GAP_W+:`RDS_GAP_W]);
+    int second = int'(gaps[2*`RDS_GAP_W+:`RDS_GAP_W]) +
+        count * int'(gaps[3*`RDS_GAP_W+:`RDS_GAP_W]);
+    if (count == 0) return 0;
+    return (first < second) ? first : second;
+  endfunction
+
+  function automatic int lane_of(int d, logic [1:0] mode, logic [4*`RDS_GAP_W-1:0] gaps);
+    if (mode == `RDS_MODE_LOCAL || d == -2) return 0;
+    return gap_cost(d + 1, gaps) - gap_cost(d + 2, gaps);
+  endfunction
+
+  // Mode, gaps and anti-diagonal count of each command, kept apart from the
+  // sequencer's own copies. A marker takes the count of the anti-diagonal it
+  // stands in for.
+  logic [1:0] job_mode;
+  logic [4*`RDS_GAP_W-1:0] job_gaps;
+  logic [1:0] cmd_mode;
+  logic [4*`RDS_GAP_W-1:0] cmd_gaps;
+  int cmd_count;
+  always_ff @(posedge clk) begin
+    if (go || mark) begin
+      cmd_mode <= job_mode;
+      cmd_gaps <= job_gaps;
+      cmd_count <= int'(l_reg);
+    end
+    if (accept) begin
+      job_mode <= job_i[`RDS_JOB_MODE];
+      job_gaps <= {job_i[`RDS_JOB_E2], job_i[`RDS_JOB_Q2], job_i[`RDS_JOB_E1], job_i[`RDS_JOB_Q1]};
+    end
+  end
+
+  // Boundary lane of anti-diagonal l - 2 of the job, exactly
+  wire signed [`RDS_LANE_W-1:0] cmd_lane = cmd_o[`RDS_CMD_BND_LANE];
+  int cmd_lane_expected;
+  assign cmd_lane_expected = lane_of(cmd_count - 2, cmd_mode, cmd_gaps);
+
   p_cmd_boundary_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && cmd_o[`RDS_CMD_VALID] |->
-      $signed(cmd_o[`RDS_CMD_BND_LANE]) >= -126 && $signed(cmd_o[`RDS_CMD_BND_LANE]) <= 0)
-  else $error("rds_seq: command boundary lane outside -126 to 0");
+      rst_n && cmd_o[`RDS_CMD_VALID] |-> int'(cmd_lane) == cmd_lane_expected)
+  else $error("rds_seq: boundary lane %0d of anti-diagonal count %0d, expected %0d",
+              $sampled(cmd_lane), $sampled(cmd_count), $sampled(cmd_lane_expected));
 
   // Trap flag of the summary that a command carries
   wire [`RDS_RED_W-1:0] cmd_red = cmd_o[`RDS_CMD_RED];
