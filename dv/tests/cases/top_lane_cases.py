@@ -4,6 +4,8 @@
 import os
 import random
 
+from case_text import mutate
+
 DNA = "ACGT"
 PROTEIN = "ABCDEFGHIJKLMNOPQRSTUVWXYZ012345"
 FOLDER = os.path.dirname(os.path.abspath(__file__))
@@ -27,22 +29,6 @@ def random_text(rng, letters, length, avoid=""):
 def periodic(letters, length):
     """Text in which no residue equals its neighbour, so cells beside the diagonal mismatch."""
     return (letters * (length // len(letters) + 1))[:length]
-
-
-def mutate(rng, letters, text, percent):
-    """Copy with substitutions, insertions and deletions at about percent of the sites."""
-    out = []
-    for letter in text:
-        if rng.random() * 100 >= percent:
-            out.append(letter)
-            continue
-        kind = rng.randrange(4)
-        if kind < 2:
-            out.append(rng.choice([other for other in letters if other != letter]))
-        elif kind == 2:
-            out.append(letter)
-            out.append(rng.choice(letters))
-    return "".join(out)
 
 
 def edge_reach(gaps, mode, run):

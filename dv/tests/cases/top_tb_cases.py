@@ -4,6 +4,8 @@
 import os
 import random
 
+from case_text import mutate
+
 DNA = "ACGT"
 PROTEIN = "ABCDEFGHIJKLMNOPQRSTUVWXYZ012345"
 FOLDER = os.path.dirname(os.path.abspath(__file__))
@@ -14,22 +16,6 @@ PROTEIN_SCORING = {"match": 5, "mismatch": -3, "q1": 6, "e1": 1, "q2": 20, "e2":
 
 def random_text(rng, letters, length):
     return "".join(rng.choice(letters) for _ in range(length))
-
-
-def mutate(rng, letters, text, percent):
-    """Copy with substitutions, insertions and deletions at about percent of the sites."""
-    out = []
-    for letter in text:
-        if rng.random() * 100 >= percent:
-            out.append(letter)
-            continue
-        kind = rng.randrange(4)
-        if kind < 2:
-            out.append(rng.choice([other for other in letters if other != letter]))
-        elif kind == 2:
-            out.append(letter)
-            out.append(rng.choice(letters))
-    return "".join(out)
 
 
 def fit(rng, letters, text, length):

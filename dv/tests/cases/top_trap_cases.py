@@ -4,6 +4,8 @@
 import os
 import random
 
+from case_text import mutate
+
 DNA = "ACGT"
 FOLDER = os.path.dirname(os.path.abspath(__file__))
 DNA_SCORING = {"match": 2, "mismatch": -4, "q1": 4, "e1": 2, "q2": 24, "e2": 1}
@@ -11,22 +13,6 @@ DNA_SCORING = {"match": 2, "mismatch": -4, "q1": 4, "e1": 2, "q2": 24, "e2": 1}
 
 def random_text(rng, length):
     return "".join(rng.choice(DNA) for _ in range(length))
-
-
-def mutate(rng, text, percent):
-    """Copy with substitutions, insertions and deletions at about percent of the sites."""
-    out = []
-    for letter in text:
-        if rng.random() * 100 >= percent:
-            out.append(letter)
-            continue
-        kind = rng.randrange(4)
-        if kind < 2:
-            out.append(rng.choice([other for other in DNA if other != letter]))
-        elif kind == 2:
-            out.append(letter)
-            out.append(rng.choice(DNA))
-    return "".join(out)
 
 
 def write_case(name, comment, mode, query, target, zdrop="off", expect=()):
@@ -59,7 +45,7 @@ def main():
 
     # The short job that runs next on the same group
     query = random_text(rng, 48)
-    target = (mutate(rng, query, 8) + random_text(rng, 48))[:52]
+    target = (mutate(rng, DNA, query, 8) + random_text(rng, 48))[:52]
     write_case("top_trap_flush_next",
                "Short global job that follows an ended job on its group",
                "global", query, target,
