@@ -17,36 +17,60 @@
 # every mask combination that the chapter defines. Both are one-step
 # induction (depth 1) after a base case that starts in reset.
 #
-# The link tasks drop the cross-lane assumptions for cells away from the
-# boundary. They read the up neighbour's y lanes, cell kind and left mask
-# beside its ring lanes, and take a contract on them that each PE is shown
-# to meet for its own lanes. Each link task shows one group of invariants
-# from all groups one cycle earlier, and task link_cross shows the cross-lane
-# conditions from the invariants. At a cell next to column 0 or row 0 it
-# shows one of the two, and takes the other (E_k(i,1) - H(i,0), or
-# F_k(1,j) - H(0,j)), which rests on g down column 1 or along row 1. The
-# substitution score and the absolute score are cut to free values, which
-# covers every profile entry and every saturated score.
+# The link tasks drop the cross-lane assumptions. They read the up
+# neighbour's y lanes, cell kind and left mask beside its ring lanes, and
+# take a contract on them that each PE is shown to meet for its own lanes.
+# Each link task shows one group of invariants from all groups one cycle
+# earlier, and task link_cross shows the cross-lane conditions from the
+# invariants, at every cell with all three neighbours in band. A ghost
+# input gives the anti-diagonal d of each cell. The link tasks assume that
+# it steps by one or restarts a job at -2, that a computed cell lies on
+# anti-diagonal 0 or later, that a boundary cell reads the lane
+# g(d+1) - g(d+2) exactly (0 at d = -2 and in local mode), and one more
+# band shape rule: above a column 1 cell that reads column 0 is a column 1
+# cell that read column 0. Task link_bound shows the anti-diagonal and exact
+# lane of every boundary cell, and tasks link_edge_column and link_edge_row
+# bound E_k(r+1,1) - H(r,0) down column 1 and F_k(1,c+1) - H(0,c) along
+# row 1. The substitution score and the absolute score are cut to free
+# values, which covers every profile entry and every saturated score.
+#
+# The lane is formed from the spread of the two gap pieces. Tasks
+# link_gaps, link_step and link_spread show that it equals the definition
+# of g, how the spread steps from one anti-diagonal to the next, and on
+# which side of q2 - q1 it lies. The link tasks take these facts and cut the
+# spread itself to a free value. The fact tasks restart the solver for each
+# check, because it only rewrites the products well on a fresh problem.
+#
+# Task link_cover starts a job after reset with the true spread, and
+# reaches each kind of cell and edge cells on column 1 and row 1 two steps
+# away from cell (1, 1).
 
 [tasks]
-prove
-cell
-link_range link
-link_left link
-link_column link
-link_up link
-link_row link
-link_cross link
+prove lanes
+cell lanes
+link_range link cut
+link_left link cut
+link_column link cut
+link_up link cut
+link_row link cut
+link_bound link cut
+link_edge_column link cut
+link_edge_row link cut
+link_cross link cut
 link_cover link
+link_gaps facts
+link_step facts
+link_spread facts
 
 [options]
 ~link_cover: mode prove
 ~link_cover: depth 1
 link_cover: mode cover
-link_cover: depth 8
+link_cover: depth 10
 
 [engines]
-smtbmc bitwuzla
+~facts: smtbmc bitwuzla
+facts: smtbmc bitwuzla -- --noincr
 
 [script]
 prove: read_slang rds_defs.vh rds_pe.v rds_pe_lanes_prop.sv --top rds_pe_lanes_prop
@@ -56,11 +80,21 @@ link_left: read_slang -D RDS_PE_LINK_LEFT rds_defs.vh rds_pe.v rds_pe_link_prop.
 link_column: read_slang -D RDS_PE_LINK_COLUMN rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_up: read_slang -D RDS_PE_LINK_UP rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_row: read_slang -D RDS_PE_LINK_ROW rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
+link_bound: read_slang -D RDS_PE_LINK_BOUND rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
+link_edge_column: read_slang -D RDS_PE_LINK_EDGE_COLUMN rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
+link_edge_row: read_slang -D RDS_PE_LINK_EDGE_ROW rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_cross: read_slang -D RDS_PE_CROSS_CHECK rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_cover: read_slang -D RDS_PE_LINK_COVER rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
-~link: prep -top rds_pe_lanes_prop
+link_gaps: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_gaps_prop
+link_step: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_step_prop
+link_spread: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_spread_prop
+lanes: prep -top rds_pe_lanes_prop
+link_gaps: prep -top rds_pe_link_gaps_prop
+link_step: prep -top rds_pe_link_step_prop
+link_spread: prep -top rds_pe_link_spread_prop
 link: prep -top rds_pe_link_prop
 link: cutpoint rds_pe_link_prop/w:dut.sub_next rds_pe_link_prop/w:dut.abs_next
+cut: cutpoint rds_pe_link_prop/w:spread_next
 link: opt_clean
 
 [files]
