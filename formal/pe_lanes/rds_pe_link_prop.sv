@@ -167,7 +167,7 @@ module rds_pe_link_gaps_prop (
 
   // Check the definitions and the spread at d = -1
   always_comb begin
-    if (d_i >= -2 && d_i <= 2 * `RDS_DNA_MAX_LEN - 2) begin
+    if (d_i >= -2 && d_i <= 2 * `RDS_DNA_MAX_LEN - 1) begin
       assert (lane == lane_of_g);
       assert (phi1 == phi1_of_g);
       assert (phi2 == phi2_of_g);
@@ -513,7 +513,7 @@ module rds_pe_link_prop (
   // Anti-diagonal and boundary lane of each command
   always_comb begin
     if (live) begin
-      assume (d_i >= -2 && d_i <= 2 * `RDS_DNA_MAX_LEN - 2);
+      assume (d_i >= -2 && d_i <= 2 * `RDS_DNA_MAX_LEN - 1);
       if (was_live) assume (d_i == d_reg + 1 || d_i == -2);
       if (normal) assume (d_i >= 0);
       if (cell_kind_i == `RDS_CELL_BND_ROW || cell_kind_i == `RDS_CELL_BND_COL)
