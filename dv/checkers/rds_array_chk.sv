@@ -33,25 +33,13 @@ module rds_array_chk #(
     input logic [`RDS_DIAG_W-1:0] b_d_reg
 );
 
+  import rds_lane_pkg::*;
+
   // Count PEs holding one cell kind
   function automatic int count_kind(logic [2*PES-1:0] kinds, logic [1:0] kind);
     int n = 0;
     for (int k = 0; k < PES; k++) if (kinds[2*k+:2] == kind) n++;
     return n;
-  endfunction
-
-  // Gap cost g(l) of a job and the boundary lane of anti-diagonal d
-  function automatic int gap_cost(int count, logic [4*`RDS_GAP_W-1:0] gaps);
-    int first = int'(gaps[0+:`RDS_GAP_W]) + count * int'(gaps[`RDS_GAP_W+:`RDS_GAP_W]);
-    int second = int'(gaps[2*`RDS_GAP_W+:`RDS_GAP_W]) +
-        count * int'(gaps[3*`RDS_GAP_W+:`RDS_GAP_W]);
-    if (count == 0) return 0;
-    return (first < second) ? first : second;
-  endfunction
-
-  function automatic int lane_of(int d, logic [1:0] mode, logic [4*`RDS_GAP_W-1:0] gaps);
-    if (mode == `RDS_MODE_LOCAL || d == -2) return 0;
-    return gap_cost(d + 1, gaps) - gap_cost(d + 2, gaps);
   endfunction
 
   // Read the anti-diagonal of the cells as a signed number. A boundary cell

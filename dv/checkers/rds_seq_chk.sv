@@ -58,6 +58,8 @@ module rds_seq_chk (
     input logic signed [         17:0] n_reg
 );
 
+  import rds_lane_pkg::*;
+
   localparam logic STATE_RUN = 1'b1;
   localparam int AW = `RDS_TB_ADDR_W;
   localparam int DEPTH = `RDS_TB_DEPTH;
@@ -134,20 +136,6 @@ module rds_seq_chk (
   p_flush_takes_none :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && is_flush |-> !need_q && !need_t);
-
-  // Gap cost g(l) of a job and the boundary lane of anti-diagonal d
-  function automatic int gap_cost(int count, logic [4*`RDS_GAP_W-1:0] gaps);
-    int first = int'(gaps[0+:`RDS_GAP_W]) + count * int'(gaps[`RDS_GAP_W+:`RDS_GAP_W]);
-    int second = int'(gaps[2*`RDS_GAP_W+:`RDS_GAP_W]) +
-        count * int'(gaps[3*`RDS_GAP_W+:`RDS_GAP_W]);
-    if (count == 0) return 0;
-    return (first < second) ? first : second;
-  endfunction
-
-  function automatic int lane_of(int d, logic [1:0] mode, logic [4*`RDS_GAP_W-1:0] gaps);
-    if (mode == `RDS_MODE_LOCAL || d == -2) return 0;
-    return gap_cost(d + 1, gaps) - gap_cost(d + 2, gaps);
-  endfunction
 
   // Mode, gaps and anti-diagonal count of each command, kept apart from the
   // sequencer's own copies. A marker takes the count of the anti-diagonal it

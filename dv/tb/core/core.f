@@ -1,6 +1,7 @@
 -f rtl/rds_core.f
 +incdir+rtl
 dv/checkers/rds_part_pkg.sv
+dv/checkers/rds_lane_pkg.sv
 dv/checkers/rds_pe_chk.sv
 dv/checkers/rds_array_chk.sv
 dv/checkers/rds_seq_chk.sv

@@ -2,6 +2,7 @@
 -f dv/models/models.f
 +incdir+dv/checkers
 dv/checkers/rds_part_pkg.sv
+dv/checkers/rds_lane_pkg.sv
 dv/checkers/rds_pe_chk.sv
 dv/checkers/rds_array_chk.sv
 dv/checkers/rds_seq_chk.sv
