@@ -41,6 +41,15 @@
 # spread itself to a free value. The fact tasks restart the solver for each
 # check, because it only rewrites the products well on a fresh problem.
 #
+# Tasks link_spread_reg and link_spread_next show the five facts that the
+# cut tasks take on the spread, on the true spread of d_i and its register,
+# given the checks of link_step and link_spread at the registered row. The
+# spread is formed there from a row register that counts along with d_i,
+# and link_spread_reg shows that the row is d_i + 1 and its register
+# d_reg + 1. Task link_spread_next shows the step alone, because the solver
+# resolves the counted row only when d_i = d_reg + 1 is the whole check. Both
+# restart the solver like the fact tasks.
+#
 # Task link_cover starts a job after reset with the true spread, and
 # reaches each kind of cell and edge cells on column 1 and row 1 two steps
 # away from cell (1, 1).
@@ -61,6 +70,8 @@ link_cover link
 link_gaps facts
 link_step facts
 link_spread facts
+link_spread_reg link facts
+link_spread_next link facts
 
 [options]
 ~link_cover: mode prove
@@ -83,6 +94,8 @@ link_row: read_slang -D RDS_PE_LINK_ROW rds_defs.vh rds_pe.v rds_pe_link_prop.sv
 link_bound: read_slang -D RDS_PE_LINK_BOUND rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_edge_column: read_slang -D RDS_PE_LINK_EDGE_COLUMN rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_edge_row: read_slang -D RDS_PE_LINK_EDGE_ROW rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
+link_spread_reg: read_slang -D RDS_PE_LINK_SPREAD_REG rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
+link_spread_next: read_slang -D RDS_PE_LINK_SPREAD_REG -D RDS_PE_LINK_SPREAD_NEXT rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_cross: read_slang -D RDS_PE_CROSS_CHECK rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_cover: read_slang -D RDS_PE_LINK_COVER rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_gaps: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_gaps_prop

@@ -468,6 +468,50 @@ module rds_pe_link_prop (
     spread_reg <= spread_next;
   end
 
+`ifdef RDS_PE_LINK_SPREAD_REG
+  // Form the spread from a counted row
+  // The row equals d_i + 1 in every cycle, which is checked below, but on a
+  // step it is written as the row register plus one. The spread and its
+  // register are then the function of the terms r + 1 and r, which the
+  // solver cannot match from d_i + 1 and d_reg + 1, as those are only equal
+  // in value.
+  logic signed [24:0] rows_next;
+  logic signed [24:0] rows_reg;
+  logic signed [24:0] spread_here;
+  logic signed [24:0] spread_after;
+  logic signed [24:0] steps_here;
+
+  always_ff @(posedge clk) rows_reg <= rows_next;
+
+  assign rows_next = (started && d_i == d_reg + 1) ? rows_reg + 25'sd1 : 25'(d_i) + 25'sd1;
+
+  rds_pe_link_spread spread_of_next (
+      .rows  (rows_next),
+      .q1    (gap_q1_i),
+      .e1    (gap_e1_i),
+      .q2    (gap_q2_i),
+      .e2    (gap_e2_i),
+      .spread(spread_next)
+  );
+
+  rds_pe_link_spread spread_of_here (
+      .rows  (rows_reg),
+      .q1    (gap_q1_i),
+      .e1    (gap_e1_i),
+      .q2    (gap_q2_i),
+      .e2    (gap_e2_i),
+      .spread(spread_here)
+  );
+
+  rds_pe_link_spread spread_of_after (
+      .rows  (rows_reg + 25'sd1),
+      .q1    (gap_q1_i),
+      .e1    (gap_e1_i),
+      .q2    (gap_q2_i),
+      .e2    (gap_e2_i),
+      .spread(spread_after)
+  );
+`else
   rds_pe_link_spread spread_of_next (
       .rows  (25'(d_i) + 25'sd1),
       .q1    (gap_q1_i),
@@ -476,6 +520,7 @@ module rds_pe_link_prop (
       .e2    (gap_e2_i),
       .spread(spread_next)
   );
+`endif
 
   rds_pe_link_edge edge_of_next (
       .d         (d_i),
@@ -526,15 +571,57 @@ module rds_pe_link_prop (
   // are loaded from d_i. Every task but link_cover cuts the spread to a free
   // value, because the solver cannot draw these facts from the products in
   // reasonable time, and with them it needs nothing else of the spread.
+  // Tasks link_spread_reg and link_spread_next check these lines on the
+  // true spread instead, the step in a task of its own.
+`define RDS_PE_TAKE(fact) assume (fact)
+`define RDS_PE_SHOW(fact) assert (fact)
+`define RDS_PE_SKIP(fact)
+`ifdef RDS_PE_LINK_SPREAD_NEXT
+`define RDS_PE_SPREAD_FACT(fact) `RDS_PE_SKIP(fact)
+`define RDS_PE_SPREAD_STEP(fact) `RDS_PE_SHOW(fact)
+`elsif RDS_PE_LINK_SPREAD_REG
+`define RDS_PE_SPREAD_FACT(fact) `RDS_PE_SHOW(fact)
+`define RDS_PE_SPREAD_STEP(fact) `RDS_PE_SKIP(fact)
+`else
+`define RDS_PE_SPREAD_FACT(fact) `RDS_PE_TAKE(fact)
+`define RDS_PE_SPREAD_STEP(fact) `RDS_PE_TAKE(fact)
+`endif
+
   always_comb begin
-    if (d_i == -1) assume (spread_next == spread_open);
+    if (d_i == -1) `RDS_PE_SPREAD_FACT(spread_next == spread_open);
     if (started) begin
-      if (d_reg == -1) assume (spread_reg == spread_open);
-      if (d_i == d_reg + 1) assume (spread_next == spread_reg + spread_step);
-      if (d_reg >= -1 && gap_e1_i <= gap_e2_i) assume (spread_reg >= spread_open);
-      if (d_reg >= -1 && gap_e2_i <= gap_e1_i) assume (spread_reg <= spread_open);
+      if (d_reg == -1) `RDS_PE_SPREAD_FACT(spread_reg == spread_open);
+      if (d_i == d_reg + 1) `RDS_PE_SPREAD_STEP(spread_next == spread_reg + spread_step);
+      if (d_reg >= -1 && gap_e1_i <= gap_e2_i) `RDS_PE_SPREAD_FACT(spread_reg >= spread_open);
+      if (d_reg >= -1 && gap_e2_i <= gap_e1_i) `RDS_PE_SPREAD_FACT(spread_reg <= spread_open);
     end
   end
+
+`ifdef RDS_PE_LINK_SPREAD_REG
+  // Take the step and the side of the function at the registered row
+  // These are the checks of tasks link_step and link_spread for that row.
+  // The side is that of c(r) - (q2 - q1) modulo 2^25, as link_spread sums it.
+  assign steps_here = spread_here - spread_open;
+
+  always_comb begin
+    assume (spread_after == spread_here + 25'(gap_e2_i) - 25'(gap_e1_i));
+    if (rows_reg >= 0 && rows_reg <= 25'sd131072) begin
+      if (gap_e1_i <= gap_e2_i) assume (steps_here >= 0);
+      if (gap_e2_i <= gap_e1_i) assume (steps_here <= 0);
+    end
+  end
+
+`ifndef RDS_PE_LINK_SPREAD_NEXT
+  // Check the rows and the registered spread
+  always_comb begin
+    assert (rows_next == 25'(d_i) + 25'sd1);
+    if (started) begin
+      assert (rows_reg == 25'(d_reg) + 25'sd1);
+      assert (spread_reg == spread_here);
+    end
+  end
+`endif
+`endif
 
   // Contract of the up neighbour's lanes
   // Each line is shown below for the PE's own lanes, which the next PE reads.
