@@ -13,11 +13,18 @@
 # multiplication and is inductive at depth 1. Task bnd_lane_product takes
 # these invariants and shows that the sums are l*e1 and l*e2. The solver
 # does not carry a product through the multiplexer that picks the next
-# count, so the task assumes the step of a product, an identity of 32-bit
-# arithmetic. Task bnd_lane_exact takes both and shows that every valid
-# command carries the lane g(l-1) - g(l) of its own mode and gaps. Task
-# bnd_lane_cover reaches the lane -126, a lane of -1 several anti-diagonals
-# in, and the lane where a two-piece g changes piece.
+# count, so the task assumes eight identities of 32-bit arithmetic for the
+# step, such as (x + 1) * e == x * e + e. Task bnd_lane_identities proves
+# them over free counts and gap costs of the same types and widths, with one
+# assertion for each assumption, in the same order. The counts need no
+# bound, because each identity holds modulo 2^32. Each identity takes its
+# own copy of the values and assumes its condition, so that the solver can
+# substitute it. Tested as eight implications at once, they had no answer
+# after 10 minutes. Task bnd_lane_exact takes the invariants and the
+# products and shows that every valid command carries the lane g(l-1) - g(l)
+# of its own mode and gaps. Task bnd_lane_cover reaches the lane -126, a
+# lane of -1 several anti-diagonals in, and the lane where a two-piece g
+# changes piece.
 #
 # Task array_lane takes those results as the contract on the command of
 # rds_array, with the count of each command as a free input beside it. It
@@ -30,7 +37,9 @@
 #
 # These tasks restart the solver for every check. In incremental mode it
 # keeps the registers of the two cycles of the induction step apart, and
-# the step had no answer after 15 minutes.
+# the step had no answer after 15 minutes. The base case of
+# bnd_lane_identities took 3 minutes in incremental mode and takes under a
+# second with a restart.
 #
 # Task band runs one sequencer into one array with a 64-wide band, the
 # smallest that the RTL allows, with the same job rules and every other
@@ -65,6 +74,7 @@
 [tasks]
 bnd_lane seq restart
 bnd_lane_product seq restart
+bnd_lane_identities restart
 bnd_lane_exact seq restart
 bnd_lane_cover seq
 array_lane array restart
@@ -84,6 +94,8 @@ bnd_lane: mode prove
 bnd_lane: depth 1
 bnd_lane_product: mode prove
 bnd_lane_product: depth 1
+bnd_lane_identities: mode prove
+bnd_lane_identities: depth 1
 bnd_lane_exact: mode prove
 bnd_lane_exact: depth 1
 bnd_lane_cover: mode cover
@@ -120,6 +132,8 @@ restart: smtbmc bitwuzla -- --noincr
 [script]
 bnd_lane: read_slang rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 bnd_lane_product: read_slang -D RDS_SEQ_LANE_PRODUCT rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
+bnd_lane_identities: read_slang rds_defs.vh rds_lane_identities.sv --top rds_lane_identities
+bnd_lane_identities: prep -top rds_lane_identities
 bnd_lane_exact: read_slang -D RDS_SEQ_LANE_EXACT rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 bnd_lane_cover: read_slang -D RDS_SEQ_LANE_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 seq: prep -top rds_seq_lane_prop
@@ -154,5 +168,6 @@ pair: opt_clean
 ../../rtl/rds_max4.v
 ../../rtl/rds_array.v
 rds_seq_lane_prop.sv
+rds_lane_identities.sv
 rds_array_lane_prop.sv
 rds_band_prop.sv

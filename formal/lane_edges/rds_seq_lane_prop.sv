@@ -368,7 +368,8 @@ module rds_seq_lane_prop (
   // The solver does not carry a product through the multiplexer that picks
   // the next count, so these give it the step. Each is an identity of 32-bit
   // arithmetic, such as (x + 1) * e == x * e + e, so they remove no
-  // behaviour.
+  // behaviour. Task bnd_lane_identities proves all eight, in this order, in
+  // rds_lane_identities.sv.
   int past_count;
   int past_cmd_count;
   logic [`RDS_GAP_W-1:0] past_e1_reg;
