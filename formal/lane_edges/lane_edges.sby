@@ -167,6 +167,7 @@ pair: opt_clean
 ../../rtl/rds_pe.v
 ../../rtl/rds_max4.v
 ../../rtl/rds_array.v
+rds_lane_fn.svh
 rds_seq_lane_prop.sv
 rds_lane_identities.sv
 rds_array_lane_prop.sv
