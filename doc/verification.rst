@@ -474,31 +474,59 @@ Proofs
        every input within the same contract
      - induction at depth 1 (unbounded)
    * - ``pe_link_range``, ``pe_link_left``, ``pe_link_column``,
-       ``pe_link_up``, ``pe_link_row``
+       ``pe_link_up``, ``pe_link_row``, ``pe_link_bound``,
+       ``pe_link_edge_column``, ``pe_link_edge_row``
      - a PE's own lanes meet the contract that it takes on its up
        neighbour's lanes, one group of invariants a task
      - induction at depth 1 after a base case from reset (unbounded)
    * - ``pe_link_cross``
      - the two cross-lane conditions hold at every cell with all three
-       neighbours in band, except one of them at a cell next to column 0
-       or row 0
+       neighbours in band, cells next to column 0 and row 0 included
      - induction at depth 1 (unbounded)
+   * - ``pe_link_gaps``, ``pe_link_step``, ``pe_link_spread``
+     - the facts about the spread of the two gap pieces that the link
+       proofs take in place of the spread itself, as facts of the function
+     - combinational checks, and induction at depth 1 over a counted row
+       (unbounded)
+   * - ``pe_link_spread_reg``, ``pe_link_spread_next``
+     - the same facts on the spread of the PE's anti-diagonal and on its
+       register
+     - induction at depth 1 after a base case from reset (unbounded)
    * - ``pe_link_cover``
      - under the link proofs' assumptions, a cell away from the boundary,
-       a cell next to column 0, one below row 0 and cell (1, 1) are reached
-       from reset
-     - covers to depth 8
-   * - ``seq_bnd_lane_proof``
-     - every command of the sequencer carries a boundary lane in [-126, 0],
-       for any gap costs
-     - the sequencer at full size, induction at depth 1 (unbounded)
-   * - ``seq_bnd_lane_cover``
-     - a row 0 cell receives the lane -126, and the lane -1 several
-       anti-diagonals in
+       a cell next to column 0, one below row 0, cell (1, 1), and cells of
+       column 1 and row 1 two steps from cell (1, 1) with a nonzero
+       boundary lane are reached from reset
      - covers to depth 10
+   * - ``seq_bnd_lane_proof``
+     - the gap pipeline and the boundary lane of every valid command of
+       the sequencer, in terms of its anti-diagonal count ``l`` and the sums
+       of ``e1`` and ``e2`` over it; consecutive commands count ``l`` and
+       ``l + 1``, or restart at 0, and a command with ``l < 2`` marks no
+       computed cell
+     - the sequencer at full size, induction at depth 1 (unbounded)
+   * - ``seq_bnd_lane_product``
+     - those sums are ``l*e1`` and ``l*e2``
+     - induction at depth 1 (unbounded)
+   * - ``seq_bnd_lane_identities``
+     - the eight identities of 32-bit arithmetic that
+       ``seq_bnd_lane_product`` assumes, for every count and gap cost
+     - combinational checks (unbounded)
+   * - ``seq_bnd_lane_exact``
+     - every valid command carries exactly the lane ``g(l-1) - g(l)`` of
+       its own mode and gap costs, 0 in local mode
+     - induction at depth 1 (unbounded)
+   * - ``seq_bnd_lane_cover``
+     - a row 0 cell receives the lane -126, the lane -1 several
+       anti-diagonals in, and the lane where a two-piece ``g`` changes piece
+     - covers to depth 14
    * - ``array_bnd_lane_proof``
-     - a PE on a boundary cell reads a lane in [-126, 0] whenever every valid
-       command carries one
+     - at every advance of every PE, the anti-diagonal ``d = l - 2`` of the
+       command that drove it lies in [-2, 65,535] and follows the one
+       before or restarts at -2, a computed cell has ``d >= 0``, and
+       a boundary cell reads exactly the lane of ``d`` for the mode and gap
+       costs that the PE reads, given the sequencer proofs' results as a
+       contract on the command
      - one array at full size, whose PEs lie outside the cone and are
        removed, induction at depth 1 (unbounded)
    * - ``band_shape_proof``
@@ -576,22 +604,38 @@ Proofs
        k-induction at depth 10 (unbounded), BMC of the property alone to
        depth 40, and covers to depth 34
 
-The lane proof takes the neighbour lanes as inputs, so it needs the two
-cross-lane conditions of the chapter's argument as assumptions. With fully
-independent inputs in range the property is false (for example an up lane
-``v = -126`` against a left lane ``u = 189`` gives ``u = 315``), because the
-lanes of neighbouring cells are correlated.
+The lane proofs (``pe_lanes_proof``, ``pe_cell_proof``) take the neighbour
+lanes as inputs, so they need the two cross-lane conditions of the
+chapter's argument as assumptions. With fully independent inputs in range
+the property is false (for example an up lane ``v = -126`` against a left
+lane ``u = 189`` gives ``u = 315``), because the lanes of neighbouring cells
+are correlated.
 
-The link proofs show these conditions for every cell but two edge cases,
-given below. Each runs on one PE, which reads the up neighbour's ``y1`` and
-``y2`` lanes, cell kind and effective left mask beside its ring lanes. It
-assumes a contract on the up neighbour and shows that its own lanes meet
-the same contract, which is what the next PE on the ring assumes. A link
-proof shows one group of invariants of a cycle from all groups of the cycle
-before, and ``pe_link_cross`` shows the cross-lane conditions from the
-invariants of the same cycle. Together they are one induction on time over
-every PE of every ring, so no assumption on lane values is circular. The
-contract and invariants are:
+The link proofs show these conditions at every cell with all three
+neighbours in band, the cells next to column 0 and row 0 included. Each
+runs on one PE, which reads the up neighbour's ``y1`` and ``y2`` lanes, cell
+kind and effective left mask beside its ring lanes. It assumes a contract
+on the up neighbour and shows that its own lanes meet the same contract,
+which is what the next PE on the ring assumes. A link proof shows one group
+of invariants of a cycle from all groups of the cycle before, and
+``pe_link_cross`` shows the cross-lane conditions from the invariants of the
+same cycle. Together they are one induction on time over every PE of every
+ring, so no assumption on lane values is circular.
+
+A ghost input gives the anti-diagonal ``d = i + j - 2`` of the cell that the
+PE computes, and a ghost register the anti-diagonal of the cell held in its
+registers. The column 1 cell of anti-diagonal ``d`` lies on row ``d + 1`` and
+the row 1 cell in column ``d + 1``, so the ghost lets two groups name ``g``
+at that row or column. They use the slack of each gap piece over ``g``:
+
+.. code-block:: text
+
+   Phi_k(r) = q_k + r*e_k - g(r)   if e_k <= e_other, in global and extension modes
+   Phi_k(r) = 0                    otherwise, and in local mode
+
+The boundary lane of anti-diagonal ``d`` is written ``lane(d)``. It is
+``g(d+1) - g(d+2)``, and 0 at ``d = -2`` and in local mode. The contract and
+invariants are:
 
 .. list-table::
    :header-rows: 1
@@ -623,6 +667,39 @@ contract and invariants are:
      - a computed cell that read its up neighbour
      - ``yk + u`` minus the up neighbour's ``yk`` is at most 189. This is
        ``F_k(i,j+1) - F_k(i-1,j+1)``.
+   * - bound
+     - every cell of a job
+     - a computed cell lies on anti-diagonal 0 or later, a column 0 cell
+       of anti-diagonal ``d`` holds ``u = lane(d)``, and a row 0 cell holds
+       ``v = lane(d)``
+   * - edge column
+     - a computed cell of anti-diagonal ``d`` that read its left
+       neighbour, where that neighbour is a column 0 cell
+     - ``xk + v <= 63 - Phi_k(d + 1)``. This is ``E_k(r+1,1) - H(r,0)`` at
+       row ``r = d + 1``.
+   * - edge row
+     - a computed cell of anti-diagonal ``d`` that read its up neighbour,
+       where that neighbour is a row 0 cell
+     - ``yk + u <= 63 - Phi_k(d + 1)``. This is ``F_k(1,c+1) - H(0,c)`` at
+       column ``c = d + 1``.
+
+The edge groups give the cross-lane conditions next to the boundary. At
+cell ``(i, 1)`` the condition is ``E_k(i,1) - H(i,0) <= 189``, which is the
+up neighbour's ``xk + v``, at most 63, less the boundary lane ``u`` of
+``(i, 0)``, at least -126. The row case is the mirror. The edge groups hold
+because a gap into ``(r, 1)`` from row ``r - l`` costs ``q_k + l*e_k``, which
+is at least ``g(l)`` and so at least ``g(r) - g(r-l)`` by subadditivity. No
+bound in terms of the boundary lane of one row is inductive. When ``e_k`` is
+below a step of ``g``, because the other piece is cheaper for short gaps,
+``E_k(i,1) - H(i,0)`` can rise by the difference at every row. For
+``g(l) = min(10l, 60 + l)`` and ``k = 2``, a gap that opens below ``(1, 1)``
+raises it by 9 a row from row 2 to row 6, and only the slack that
+subadditivity leaves over the whole gap holds it below 189. ``Phi_k`` is
+that slack. With ``delta(r) = g(r) - g(r-1)``, the step of the induction
+needs ``Phi_k(r) >= 0``, ``Phi_k(r) <= q_k + e_k - delta(r)`` and
+``Phi_k(r) <= Phi_k(r-1) + e_k - delta(r)``, all of which follow from the
+definition of ``g``. The edge column group is carried down column 1 from
+PE to PE by the contract, and the edge row group along row 1 within one PE.
 
 The link proofs assume the following, and nothing else about lane values:
 
@@ -634,19 +711,14 @@ The link proofs assume the following, and nothing else about lane values:
   substitution score and the absolute score are cut to free values.
 * An advance in every cycle. A hold changes no register of a PE
   (``state_holds``).
-* Boundary lanes in [-126, 0], as the chapter's Boundary lanes section gives
-  them. This is discharged. ``seq_bnd_lane_proof`` shows it for every
-  command of the sequencer, and ``array_bnd_lane_proof`` carries it from a
-  command to every PE on a boundary cell. The chain only selects which
-  sequencer's command an array takes, so the two proofs compose for every
-  partition.
-* One cross-lane condition at a cell next to the boundary. At cell
-  ``(i, 1)`` with a computed up neighbour it is ``E_k(i,1) - H(i,0) <= 189``
-  (the up neighbour's ``xk + v`` minus the boundary lane ``u``), and at cell
-  ``(1, j)`` with a computed left neighbour it is
-  ``F_k(1,j) - H(0,j) <= 189``. The other condition at such a cell, and
-  both at cell ``(1, 1)``, follow from the boundary lanes and the range
-  group, and ``pe_link_cross`` shows them.
+* The anti-diagonal and boundary lane of each cell. From one live cycle to
+  the next the anti-diagonal steps by one or restarts at -2 for a new job,
+  and it lies in [-2, 65,535]. A computed cell lies on anti-diagonal 0 or
+  later, and a boundary cell reads exactly ``lane(d)``. This is discharged.
+  The sequencer proofs show the exact lane and the count of every command,
+  and ``array_bnd_lane_proof`` carries them from a command to every PE at
+  an advance. The chain only selects which sequencer's command an array
+  takes, so the proofs compose for every partition.
 * The band shape of the masks, from the chapter's Neighbours and masks
   section: an up neighbour in band is a computed or row 0 cell, a left
   neighbour in band is the PE's own last cell, a masked diagonal leaves one
@@ -658,17 +730,54 @@ The link proofs assume the following, and nothing else about lane values:
   every PE of the 128- and 256-wide bands, seams included, by the proofs of
   ``formal/long.list``, which ``make formal`` runs and continuous
   integration leaves out for their run time.
+* Five facts about the spread ``c(d) = (q2 + r*e2) - (q1 + r*e1)`` with
+  ``r = d + 1``, from which the harness forms ``lane(d)`` and ``Phi_k``. The
+  solver does not carry the products through the induction in reasonable
+  time, so every link task but ``pe_link_cover`` cuts the spread to a free
+  value and takes these facts instead. The spread is ``q2 - q1`` at
+  ``d = -1``, it grows by ``e2 - e1`` from one anti-diagonal to the next, it
+  is at least ``q2 - q1`` when ``e1 <= e2`` and at most ``q2 - q1`` when
+  ``e2 <= e1``, and the lane and ``Phi_k`` formed from it equal their
+  definitions from ``g`` for every anti-diagonal in the range above.
+  ``pe_link_gaps``, ``pe_link_step`` and ``pe_link_spread`` prove these
+  facts of the function. ``pe_link_spread_reg`` and
+  ``pe_link_spread_next`` then show the five facts on the true spread of
+  the cell's anti-diagonal and on its register, given the function facts
+  at the registered row. They form the spread from a row register that
+  counts along with the anti-diagonal, because the solver cannot match two
+  copies of the function whose inputs are only equal in value, and
+  ``pe_link_spread_reg`` shows that the row is ``d + 1`` in every cycle.
 
 The boundary lane proofs assume only the environment. An offered job holds
 still until the sequencer takes it or it is withdrawn, which the sequencer
 checker asserts as ``p_job_hold``, and its lengths lie within the
 specification's limits. The gap costs are any 6-bit values. The sequencer
-forms the lane as ``g(l-1) - g(l)`` cut to 9 bits from a 24-bit ``g``. The
-proof ties ``gap1`` and ``gap2`` to ``gap_next``, bounds them by the
-anti-diagonal count so that the sums never wrap, and bounds each step of
-``g`` by 126, which makes the lane inductive. The sequencer checker holds
-the same property as ``p_cmd_boundary_lane``, and the array checker holds
-``p_boundary_lane_range``.
+forms the lane as ``g(l-1) - g(l)`` cut to 9 bits from a 24-bit ``g``, where
+``l`` is the anti-diagonal count, and a command of count ``l`` stands for
+anti-diagonal ``l - 2``. Ghost registers follow the count of the running job
+and of the command in the command register, and the sums of ``e1`` and
+``e2`` that the gap pipeline adds up. ``seq_bnd_lane_proof`` shows the gap
+pipeline and the lane of every valid command in terms of these sums, with
+no multiplication. ``seq_bnd_lane_product`` takes those invariants and shows
+that the sums are ``l*e1`` and ``l*e2``. The solver does not carry a product
+through the multiplexer that picks the next count, so this task assumes
+eight identities of 32-bit arithmetic, that equal factors give equal
+products and that ``(x + 1)*e = x*e + e``. ``seq_bnd_lane_identities``
+proves them over free counts and gap costs of the same types and widths,
+with one assertion for each assumption. Each identity takes its own copy of
+the values and assumes its condition, so that the solver can substitute it.
+``seq_bnd_lane_exact`` takes both and shows the exact lane of every valid
+command. These three tasks restart the solver for every check, because in
+incremental mode it keeps the registers of the two cycles of the induction
+step apart, and the step had no answer after 15 minutes.
+
+The array proof takes the sequencer's results as its contract on the
+command, with the count of each command as a free input beside it. Markers
+are valid commands whose cells are idle, so they need no rule of their own.
+The sequencer checker holds the exact lane of every valid command as
+``p_cmd_boundary_lane``, and the array checker holds the exact lane of every
+boundary cell, from the array's anti-diagonal register, as
+``p_boundary_lane_range``, so every simulation checks both.
 
 The band shape proof runs one sequencer into one array, with the same job
 rules as the boundary lane proofs and every other input free, so stalls,
@@ -694,31 +803,19 @@ at PE 63 needs row 64, so the seam covers run to depth 80 and reach it at
 step 71 (847 to 1,075 s for the 64-wide band, 1,723 s at the seam of the
 128-wide band).
 
-The two edge conditions that remain assumed are checked in simulation by
-every test. They hold because a gap into ``(i, 1)`` from row ``i - l``
-costs ``q_k + l*e_k``, which is at least ``g(l)`` and so at least
-``g(i) - g(i-l)`` by subadditivity. No bound in terms of the boundary lane
-of one row is inductive. When ``e_k`` is below a step of ``g``, because the
-other piece is cheaper for short gaps, ``E_k(i,1) - H(i,0)`` can rise by the
-difference at every row. For ``g(l) = min(10l, 60 + l)`` and ``k = 2``, a
-gap that opens below ``(1, 1)`` raises it by 9 a row from row 2 to row 6,
-and only the slack that subadditivity leaves over the whole gap holds it
-below 189. A proof
-must therefore carry the row index, or ``g`` itself, down column 1 across
-PEs and anti-diagonals (along row 1 within one PE for the mirror case). It
-also needs the fact that the sequencer's boundary lanes are the steps of
-the chapter's ``g``, which ``seq_bnd_lane_proof`` does not show, because it
-bounds the lanes only. The one-PE contract of the link proofs carries
-neither. The PE checker holds
-``cross_lane_row`` and ``cross_lane_column``, which check the edge
-conditions with all other cells. The array checker holds the band shape
+The PE checker holds ``cross_lane_row`` and ``cross_lane_column``, which
+check both cross-lane conditions at every cell in simulation, the cells next
+to the boundary included. The array checker holds the band shape
 assertions for every band. Those between two PEs are checked for PEs 1 to
 63 of each array and for PE 0 of a 64-wide group, whose up neighbour is PE
 63 of the same array. PE 0 of the second and later arrays of a wider group
-reads another array, which a checker bound to one array does not see. The PE checker also holds the left and up groups and the range
-group for computed cells (``gap_state_own_costs``). The column and row
-groups need the up neighbour's own history, which the PE checker does not
-see, so only the proof covers them.
+reads another array, which a checker bound to one array does not see. The
+PE checker also holds the left and up groups and the range group for
+computed cells (``gap_state_own_costs``). The column and row groups need
+the up neighbour's own history, and the bound and edge groups the
+anti-diagonal of the cell, which the PE checker does not see, so only the
+proofs cover them. The edge conditions themselves are checked in
+simulation by the cross-lane assertions above.
 
 The trap point proof runs on ``rds_wrback`` at full size with every input
 free, except for three handshake rules. A completion keeps its queue and
