@@ -35,6 +35,10 @@
 # every PE reads the mode, gaps and lane of that command. It is inductive at
 # depth 1. The PEs lie outside the cone of the properties and are removed.
 #
+# Task array_wiring shows that every PE port reads the array's control
+# register or copy that the array proof is about, and that the ring runs
+# from each PE to the next and in and out at the two ends.
+#
 # These tasks restart the solver for every check. In incremental mode it
 # keeps the registers of the two cycles of the induction step apart, and
 # the step had no answer after 15 minutes. The base case of
@@ -78,6 +82,7 @@ bnd_lane_identities restart
 bnd_lane_exact seq restart
 bnd_lane_cover seq
 array_lane array restart
+array_wiring wiring
 band pair
 band_rules pair
 band_cover pair
@@ -102,6 +107,8 @@ bnd_lane_cover: mode cover
 bnd_lane_cover: depth 14
 array_lane: mode prove
 array_lane: depth 1
+array_wiring: mode prove
+array_wiring: depth 1
 band: mode prove
 band: depth 3
 band_rules: mode prove
@@ -139,6 +146,8 @@ bnd_lane_cover: read_slang -D RDS_SEQ_LANE_COVER rds_defs.vh rds_core_defs.vh rd
 seq: prep -top rds_seq_lane_prop
 array: read_slang rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_lane_prop.sv --top rds_array_lane_prop
 array: prep -top rds_array_lane_prop
+wiring: read_slang rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_wiring_prop.sv --top rds_array_wiring_prop
+wiring: prep -top rds_array_wiring_prop
 band: read_slang rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 band_rules: read_slang -D RDS_BAND_RULES rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 band_cover: read_slang -D RDS_BAND_RULES -D RDS_BAND_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
@@ -151,13 +160,17 @@ band256: read_slang -G WIDTH=256 rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v
 band256_rules: read_slang -G WIDTH=256 -D RDS_BAND_RULES rds_defs.vh rds_core_defs.vh rds_seq.v rds_pe.v rds_max4.v rds_array.v rds_band_prop.sv --top rds_band_prop
 pair: prep -top rds_band_prop
 array: flatten
+wiring: flatten
 pair: flatten
 # Keep only the cone of the properties, which leaves out the PEs
+wiring: select -set cone t:$assert t:$check %u %ci*
 array: select -set cone t:$assert t:$assume %u t:$cover %u t:$check %u %ci*
 pair: select -set cone t:$assert t:$assume %u t:$cover %u t:$check %u %ci*
 array: delete @cone %n
+wiring: delete @cone %n
 pair: delete @cone %n
 array: opt_clean
+wiring: opt_clean
 pair: opt_clean
 
 [files]
@@ -171,4 +184,5 @@ rds_lane_fn.svh
 rds_seq_lane_prop.sv
 rds_lane_identities.sv
 rds_array_lane_prop.sv
+rds_array_wiring_prop.sv
 rds_band_prop.sv

@@ -50,6 +50,12 @@
 # resolves the counted row only when d_i = d_reg + 1 is the whole check. Both
 # restart the solver like the fact tasks.
 #
+# Task hold shows that a PE with its advance low keeps every lane, its cell
+# kind and its left mask, which is what lets the link tasks take an advance
+# in every cycle: the array proof shows that all PEs of an array advance
+# together. It also shows that the ring carries the PE's own lanes, and
+# that the stored left mask is the effective one that the link tasks read.
+#
 # Task link_cover starts a job after reset with the true spread, and
 # reaches each kind of cell and edge cells on column 1 and row 1 two steps
 # away from cell (1, 1).
@@ -72,6 +78,7 @@ link_step facts
 link_spread facts
 link_spread_reg link facts
 link_spread_next link facts
+hold
 
 [options]
 ~link_cover: mode prove
@@ -101,10 +108,12 @@ link_cover: read_slang -D RDS_PE_LINK_COVER rds_defs.vh rds_pe.v rds_pe_link_pro
 link_gaps: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_gaps_prop
 link_step: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_step_prop
 link_spread: read_slang rds_defs.vh rds_pe_link_prop.sv --top rds_pe_link_spread_prop
+hold: read_slang rds_defs.vh rds_pe.v rds_pe_hold_prop.sv --top rds_pe_hold_prop
 lanes: prep -top rds_pe_lanes_prop
 link_gaps: prep -top rds_pe_link_gaps_prop
 link_step: prep -top rds_pe_link_step_prop
 link_spread: prep -top rds_pe_link_spread_prop
+hold: prep -top rds_pe_hold_prop
 link: prep -top rds_pe_link_prop
 link: cutpoint rds_pe_link_prop/w:dut.sub_next rds_pe_link_prop/w:dut.abs_next
 cut: cutpoint rds_pe_link_prop/w:spread_next
@@ -115,3 +124,4 @@ link: opt_clean
 ../../rtl/rds_pe.v
 rds_pe_lanes_prop.sv
 rds_pe_link_prop.sv
+rds_pe_hold_prop.sv
