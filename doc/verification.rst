@@ -500,6 +500,11 @@ Proofs
        column 1 and row 1 two steps from cell (1, 1) with a nonzero
        boundary lane are reached from reset
      - covers to depth 10
+   * - ``pe_hold_proof``
+     - a PE with its advance low keeps its lanes, cell kind and left mask,
+       the ring carries its own lanes, and the stored left mask is the
+       effective one
+     - induction at depth 1 (unbounded)
    * - ``seq_bnd_lane_proof``
      - the gap pipeline and the boundary lane of every valid command of
        the sequencer, in terms of its anti-diagonal count ``l`` and the sums
@@ -531,6 +536,11 @@ Proofs
        contract on the command
      - one array at full size, whose PEs lie outside the cone and are
        removed, induction at depth 1 (unbounded)
+   * - ``array_wiring_proof``
+     - every PE port reads the control register or copy of the array that
+       ``array_bnd_lane_proof`` is about, and the ring runs from each PE to
+       the next and in and out at the ends
+     - one array at full size, induction at depth 1 (unbounded)
    * - ``band_shape_proof``
      - invariants on the band geometry and on the commands in flight from
        one sequencer through one array
@@ -711,8 +721,11 @@ The link proofs assume the following, and nothing else about lane values:
   of job is therefore not covered, and the proofs rely on the chapter's Job
   start section, by which no cell reads state left by an earlier job. The
   substitution score and the absolute score are cut to free values.
-* An advance in every cycle. A hold changes no register of a PE
-  (``state_holds``).
+* An advance in every cycle. ``pe_hold_proof`` shows that a PE whose
+  advance is low keeps every lane, its cell kind and its left mask, and
+  ``array_bnd_lane_proof`` that every PE of an array advances together, so
+  a hold is a repeated cycle that every invariant survives. The PE checker
+  holds the same hold rule as ``state_holds``.
 * The anti-diagonal and boundary lane of each cell. From one live cycle to
   the next the anti-diagonal steps by one or restarts at -2 for a new job,
   and it lies in [-2, 65,535]. A computed cell lies on anti-diagonal 0 or
