@@ -628,7 +628,11 @@ neighbours in band, the cells next to column 0 and row 0 included. Each
 runs on one PE, which reads the up neighbour's ``y1`` and ``y2`` lanes, cell
 kind and effective left mask beside its ring lanes. It assumes a contract
 on the up neighbour and shows that its own lanes meet the same contract,
-which is what the next PE on the ring assumes. A link proof shows one group
+which is what the next PE on the ring assumes. The up neighbour's ``y``
+lanes, kind and left mask, which the ring does not carry, are inputs that
+stand for that PE's registers, and the contract holds for them because
+every PE is shown to meet it for its own registers. That step is argued
+here, not machine-checked. A link proof shows one group
 of invariants of a cycle from all groups of the cycle before, and
 ``pe_link_cross`` shows the cross-lane conditions from the invariants of the
 same cycle. Together they are one induction on time over every PE of every
@@ -733,7 +737,8 @@ The link proofs assume the following, and nothing else about lane values:
   The sequencer proofs show the exact lane and the count of every command,
   and ``array_bnd_lane_proof`` carries them from a command to every PE at
   an advance. The chain only selects which sequencer's command an array
-  takes, so the proofs compose for every partition.
+  takes, so the proofs compose for every partition. That selection is
+  checked in simulation by ``rds_chain_chk``, not proved.
 * The band shape of the masks, from the chapter's Neighbours and masks
   section: an up neighbour in band is a computed or row 0 cell, a left
   neighbour in band is the PE's own last cell, a masked diagonal leaves one
@@ -782,7 +787,7 @@ proves them over free counts and gap costs of the same types and widths,
 with one assertion for each assumption. Each identity takes its own copy of
 the values and assumes its condition, so that the solver can substitute it.
 ``seq_bnd_lane_exact`` takes both and shows the exact lane of every valid
-command. These three tasks restart the solver for every check, because in
+command. These tasks restart the solver for every check, because in
 incremental mode it keeps the registers of the two cycles of the induction
 step apart, and the step had no answer after 15 minutes.
 
