@@ -449,12 +449,11 @@ same machine.
      - 51 to 123 s, 53 to 104 s of CPU
      - under 6 s each
 
-With coverage on, ``.ci/run`` took 35 minutes 25 seconds on the shared
-8-core machine with another proof run beside it, against the 30 minutes it
-aims at. The Verilator build of the top-level testbench took 1,517 s of
-that, and the core's 1,350 s, both beside the simulator runs and the
-proofs. An earlier version with fewer proofs took 29 minutes 44 seconds
-with nothing else running.
+With coverage on, ``.ci/run`` took 35 minutes 40 seconds on the 8-core
+machine with nothing else running, against the 30 minutes it aims at. The
+Verilator build of the top-level testbench took 1,456 s of that, and the
+core's 1,304 s, both beside the simulator runs and the proofs. An earlier
+version with fewer proofs took 29 minutes 44 seconds.
 
 Proofs
 ------
