@@ -43,7 +43,8 @@ module rds_array_chk #(
   endfunction
 
   // Read the anti-diagonal of the cells as a signed number. A boundary cell
-  // lies on anti-diagonal -2 to RDS_DNA_MAX_LEN - 2, where this is exact.
+  // lies on anti-diagonal -2 to the specification's DNA length limit less 2,
+  // where this is exact.
   int cell_d;
   assign cell_d = int'($signed(b_d_reg));
 

@@ -573,18 +573,15 @@ module rds_pe_link_prop (
   // reasonable time, and with them it needs nothing else of the spread.
   // Tasks link_spread_reg and link_spread_next check these lines on the
   // true spread instead, the step in a task of its own.
-`define RDS_PE_TAKE(fact) assume (fact)
-`define RDS_PE_SHOW(fact) assert (fact)
-`define RDS_PE_SKIP(fact)
 `ifdef RDS_PE_LINK_SPREAD_NEXT
-`define RDS_PE_SPREAD_FACT(fact) `RDS_PE_SKIP(fact)
-`define RDS_PE_SPREAD_STEP(fact) `RDS_PE_SHOW(fact)
+`define RDS_PE_SPREAD_FACT(fact)
+`define RDS_PE_SPREAD_STEP(fact) assert (fact)
 `elsif RDS_PE_LINK_SPREAD_REG
-`define RDS_PE_SPREAD_FACT(fact) `RDS_PE_SHOW(fact)
-`define RDS_PE_SPREAD_STEP(fact) `RDS_PE_SKIP(fact)
+`define RDS_PE_SPREAD_FACT(fact) assert (fact)
+`define RDS_PE_SPREAD_STEP(fact)
 `else
-`define RDS_PE_SPREAD_FACT(fact) `RDS_PE_TAKE(fact)
-`define RDS_PE_SPREAD_STEP(fact) `RDS_PE_TAKE(fact)
+`define RDS_PE_SPREAD_FACT(fact) assume (fact)
+`define RDS_PE_SPREAD_STEP(fact) assume (fact)
 `endif
 
   always_comb begin
