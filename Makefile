@@ -34,6 +34,7 @@ define check
 endef
 
 RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) --jobs $(JOBS) \
+  --times $(BUILD_DIR)/times-$(firstword $(MAKECMDGOALS) test).txt \
   --sim-command "$(abspath $(SIM_RUN))"
 
 .PHONY: ci lint test test-reduced elab synth pnr model formal formal-ci coverage mutants util clean \

@@ -113,19 +113,15 @@ def list_flag(path):
     return "-f"
 
 
+# CPU seconds of the commands that the current thread has run, for the test it runs
+cpu_account = threading.local()
+
+
 def run_command(command, log, timeout, cwd=ROOT):
     """Run a command into an open log; return its exit status, or None on a time-out."""
-    log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
-    log.flush()
-    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                               stdin=subprocess.DEVNULL, start_new_session=True)
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        log.write(f"\nwall-clock time-out after {timeout} s\n")
-        return None
+    status, cpu_seconds, _ = run_command_timed(command, log, timeout, cwd)
+    cpu_account.seconds = getattr(cpu_account, "seconds", 0.0) + cpu_seconds
+    return status
 
 
 def run_command_timed(command, log, timeout, cwd=ROOT):
@@ -445,6 +441,7 @@ def run_test(test, settings, engines=None, log_name="test.log"):
     timeout = float(test.options.get("timeout", settings.timeout))
     start = time.monotonic()
     failed_engine = None
+    cpu_account.seconds = 0.0
     with open(log_path, "w") as log:
         try:
             if test.kind == "sim":
@@ -459,7 +456,7 @@ def run_test(test, settings, engines=None, log_name="test.log"):
         except OSError as error:
             log.write(f"cannot run: {error}\n")
             verdict = "build"
-    return verdict, time.monotonic() - start, log_path, failed_engine
+    return verdict, time.monotonic() - start, log_path, failed_engine, cpu_account.seconds
 
 
 def log_tail(path, count):
@@ -634,6 +631,7 @@ def main():
                         help="least share of lines and of branches, in percent")
     parser.add_argument("--sim-command", default=os.path.join(ROOT, "tools", "sim.sh"))
     parser.add_argument("--results", help="file for one 'name verdict' line a test")
+    parser.add_argument("--times", help="file for the wall-clock and CPU seconds of each test")
     settings = parser.parse_args()
 
     os.chdir(ROOT)
@@ -713,6 +711,7 @@ def main():
     failed = len(problems)
     known_failed = 0
     verdicts = []
+    times = []
     finished = {}
     for _ in range(sum(parts.values())):
         test, engines, future = outcomes.get()
@@ -729,10 +728,13 @@ def main():
         reasons = [known[key] for key in keys if key in known]
         listed = test.name in known or any(key.startswith(test.name + ":") for key in known)
         unknown = [run for run in failing if test.name not in known and f"{test.name}:{run[4]}" not in known]
+        cpu_seconds = sum(run[5] for run in runs)
         if len(runs) == 1:
             timing = f"{runs[0][2]:.1f} s"
         else:
             timing = ", ".join(f"{run[0][0]} {run[2]:.1f} s" for run in runs)
+        timing += f", {cpu_seconds:.0f} s of CPU"
+        times.append((test.name, test.kind, sum(run[2] for run in runs), cpu_seconds))
         several = test.kind == "sim" and len(test.engines) > 1
         engine_text = f" in {failing[0][4]}" if failing and failing[0][4] and several else ""
         verdicts.append((test.name, verdict))
@@ -765,6 +767,11 @@ def main():
         with open(settings.results, "w") as handle:
             for name, verdict in sorted(verdicts):
                 handle.write(f"{name}\t{verdict}\n")
+    if settings.times:
+        with open(settings.times, "w") as handle:
+            handle.write("# test, kind, wall-clock seconds, CPU seconds\n")
+            for name, kind, seconds, cpu_seconds in sorted(times, key=lambda row: -row[3]):
+                handle.write(f"{name}\t{kind}\t{seconds:.1f}\t{cpu_seconds:.1f}\n")
     if known_failed:
         say(f"{known_failed} known issues failed as listed")
     say(f"{passed} passed, {failed} failed")
