@@ -40,14 +40,12 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
 .PHONY: ci lint test test-reduced elab synth pnr model formal formal-ci coverage mutants util clean \
   versions gates-netlist equiv gates
 
-# The proofs run beside the tests, and their lines follow the tests' lines. Every sim test runs
-# in both engines, and the Verilator runs measure coverage.
+# Tests and proofs share one pool of JOBS workers, costliest first. Each sim test runs in the
+# engines that the test list names, and the Verilator runs measure coverage.
 ci:
 	@mkdir -p $(BUILD_DIR); status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory formal-ci > $(BUILD_DIR)/ci_formal.log 2>&1 & formal=$$!; \
-	$(RUN_TESTS) --kinds sim,c --engine both --build $(BUILD_DIR)/tests $(COVERAGE_OPTIONS) || status=1; \
-	wait $$formal || status=1; cat $(BUILD_DIR)/ci_formal.log; \
+	$(RUN_TESTS) --kinds sim,c,formal --build $(BUILD_DIR)/tests $(COVERAGE_OPTIONS) || status=1; \
 	for target in elab mutants; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 lint:

@@ -2,9 +2,10 @@
 """Test list runner"""
 
 import argparse
-import concurrent.futures
+import functools
 import glob
 import hashlib
+import itertools
 import math
 import os
 import queue
@@ -247,12 +248,16 @@ def verilator_make_flags():
     return flags
 
 
+# Jobs of one Verilator build; a build holds one worker of the run, so it takes a share of the cores
+build_jobs = 1
+
+
 def verilator_build_command(test, bench, link_inputs, coverage):
     model_dir = os.path.join(bench.folder, "verilator")
     list_file = test.file_list
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique", *verilator_make_flags(),
-               "-j", os.environ.get("VERILATOR_BUILD_JOBS", str(os.cpu_count() or 2)),
+               "-j", os.environ.get("VERILATOR_BUILD_JOBS", str(build_jobs)),
                "--Mdir", model_dir, "--top-module", test.options["top"]]
     if coverage:
         command += ["--coverage-line", "--coverage-user", *coverage["configs"]]
@@ -274,7 +279,8 @@ def shared_model(test, bench, log, link_inputs, settings):
             say(f"building {bench.name} in Verilator")
             start = time.monotonic()
             with open(bench.model_log, "w") as model_log:
-                status, cpu_seconds, peak_kb = run_command_timed(command, model_log, settings.build_timeout)
+                status, cpu_seconds, peak_kb = run_command_timed(command, model_log,
+                                                                 settings.build_timeout * settings.timeout_scale)
             seconds = time.monotonic() - start
             if status == 0:
                 bench.model = binary
@@ -438,7 +444,7 @@ def run_test(test, settings, engines=None, log_name="test.log"):
     Return its verdict, seconds, log and the engine that failed it, if any."""
     work = os.path.join(settings.build, test.name)
     log_path = os.path.join(work, log_name)
-    timeout = float(test.options.get("timeout", settings.timeout))
+    timeout = float(test.options.get("timeout", settings.timeout)) * settings.timeout_scale
     start = time.monotonic()
     failed_engine = None
     cpu_account.seconds = 0.0
@@ -457,6 +463,57 @@ def run_test(test, settings, engines=None, log_name="test.log"):
             log.write(f"cannot run: {error}\n")
             verdict = "build"
     return verdict, time.monotonic() - start, log_path, failed_engine, cpu_account.seconds
+
+
+class Scheduler:
+    """Worker threads that always take the costliest task that is ready."""
+
+    def __init__(self, workers):
+        self.tasks = queue.PriorityQueue()
+        self.order = itertools.count()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, cost, function):
+        self.tasks.put((-cost, next(self.order), function))
+
+    def work(self):
+        while True:
+            _, _, function = self.tasks.get()
+            if function is None:
+                return
+            function()
+
+    def stop(self):
+        for _ in self.threads:
+            self.tasks.put((math.inf, next(self.order), None))
+        for thread in self.threads:
+            thread.join()
+
+
+# The time-outs of the test list hold on this many workers. On fewer, a Verilator build has fewer
+# jobs and a test that nests a run of its own has fewer cores, so every time-out grows.
+TIMEOUT_WORKERS = 4
+
+# A Verilator build goes ahead of every test, because the Verilator parts of its tests wait for it
+BUILD_COST = math.inf
+
+
+def read_costs(path):
+    """Return the CPU seconds of each (test, part) of an earlier run's times table."""
+    costs = {}
+    if path and os.path.exists(path):
+        for _, line in read_table(path):
+            words = line.split()
+            if len(words) == 4:
+                costs[(words[0], words[1])] = float(words[3])
+    return costs
+
+
+def default_cost(test, settings):
+    """The cost of a part that the times table lacks: its time-out, so that long tests start early."""
+    return float(test.options.get("timeout", settings.timeout))
 
 
 def log_tail(path, count):
@@ -618,6 +675,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=default_jobs(),
                         help="workers; by default one a CPU, but no more than one a 1.5 GB of free memory")
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds a test")
+    parser.add_argument("--timeout-scale", type=float,
+                        help=f"factor on every time-out; by default {TIMEOUT_WORKERS} / workers, at least 1")
     parser.add_argument("--build-timeout", type=float, default=1800,
                         help="wall-clock seconds for the Verilator build of one testbench")
     parser.add_argument("--engine", choices=("listed", "simulator", "verilator", "both"),
@@ -631,14 +690,18 @@ def main():
                         help="least share of lines and of branches, in percent")
     parser.add_argument("--sim-command", default=os.path.join(ROOT, "tools", "sim.sh"))
     parser.add_argument("--results", help="file for one 'name verdict' line a test")
-    parser.add_argument("--times", help="file for the wall-clock and CPU seconds of each test")
+    parser.add_argument("--times", help="file for the wall-clock and CPU seconds of each part of each test")
+    parser.add_argument("--costs", default="dv/tests/times.tsv",
+                        help="times table of an earlier run, whose CPU seconds set the order of the parts")
     settings = parser.parse_args()
 
     os.chdir(ROOT)
+    global build_jobs
+    build_jobs = max(1, settings.jobs // 2)
+    if settings.timeout_scale is None:
+        settings.timeout_scale = max(1.0, TIMEOUT_WORKERS / max(1, settings.jobs))
     settings.build = os.path.abspath(settings.build)
     if settings.coverage:
-        if settings.engine == "listed":
-            settings.engine = "verilator"
         folder = os.path.abspath(settings.coverage)
         settings.coverage = {"folder": folder, "dir": os.path.join(folder, "data"),
                              "configs": [os.path.abspath(path) for path in settings.coverage_config]}
@@ -672,39 +735,49 @@ def main():
         if test.kind == "sim" and "verilator" in test.engines:
             benches.setdefault((test.file_list, test.options["top"], tuple(test.sources)), []).append(test)
 
-    # Queue every test, and with both engines only its simulator part
+    # Queue every part of every test, costliest first. A sim test has one part for each of its
+    # engines, and its Verilator part waits for its testbench's model.
+    costs = read_costs(settings.costs)
     outcomes = queue.Queue()
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, settings.jobs))
+    scheduler = Scheduler(max(1, settings.jobs))
 
     def submit(test, engines, log_name):
-        future = pool.submit(run_test, test, settings, engines, log_name)
-        future.add_done_callback(lambda done: outcomes.put((test, engines, done)))
+        part = engines[0] if engines else test.kind
+        cost = costs.get((test.name, part), default_cost(test, settings))
+
+        def run():
+            try:
+                result = run_test(test, settings, engines, log_name)
+            except Exception as error:  # a fault of the runner is the test's failure, not a hang
+                result = ("build", 0.0, os.path.join(settings.build, test.name, log_name), None, 0.0)
+                say(f"runner fault in {test.name}: {error!r}")
+            outcomes.put((test, engines, result))
+        scheduler.submit(cost, run)
 
     parts = {}
     for test in selected:
         work = os.path.join(settings.build, test.name)
         shutil.rmtree(work, ignore_errors=True)
         os.makedirs(work)
-        if test.kind == "sim" and settings.engine == "both":
-            parts[test.name] = 2
-            submit(test, ["simulator"], "test.log")
+        if test.kind == "sim":
+            parts[test.name] = len(test.engines)
+            for engine in test.engines:
+                if engine != "verilator":
+                    submit(test, [engine], "test.log" if engine == test.engines[0] else f"{engine}.log")
         else:
             parts[test.name] = 1
             submit(test, None, "test.log")
 
-    # Build each Verilator model beside the tests, then queue the Verilator parts that wait for it.
-    # Queueing them only once their model exists keeps every worker on simulator runs meanwhile.
+    # Build each Verilator model ahead of every test, then queue the Verilator parts that wait for it
     def build_then_queue(tests):
         try:
             prebuild(tests[0], settings)
         finally:
-            if settings.engine == "both":
-                for test in tests:
-                    submit(test, ["verilator"], "verilator.log")
+            for test in tests:
+                submit(test, ["verilator"], "test.log" if test.engines[0] == "verilator" else "verilator.log")
 
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(benches)))
     for tests in benches.values():
-        builders.submit(build_then_queue, tests)
+        scheduler.submit(BUILD_COST, functools.partial(build_then_queue, tests))
 
     # Report each test once all its parts are in
     passed = 0
@@ -714,8 +787,8 @@ def main():
     times = []
     finished = {}
     for _ in range(sum(parts.values())):
-        test, engines, future = outcomes.get()
-        finished.setdefault(test.name, []).append((engines, *future.result()))
+        test, engines, result = outcomes.get()
+        finished.setdefault(test.name, []).append((engines, *result))
         if len(finished[test.name]) < parts[test.name]:
             continue
 
@@ -729,12 +802,9 @@ def main():
         listed = test.name in known or any(key.startswith(test.name + ":") for key in known)
         unknown = [run for run in failing if test.name not in known and f"{test.name}:{run[4]}" not in known]
         cpu_seconds = sum(run[5] for run in runs)
-        if len(runs) == 1:
-            timing = f"{runs[0][2]:.1f} s"
-        else:
-            timing = ", ".join(f"{run[0][0]} {run[2]:.1f} s" for run in runs)
+        timing = ", ".join(f"{run[0][0]} {run[2]:.1f} s" if run[0] else f"{run[2]:.1f} s" for run in runs)
         timing += f", {cpu_seconds:.0f} s of CPU"
-        times.append((test.name, test.kind, sum(run[2] for run in runs), cpu_seconds))
+        times += [(test.name, run[0][0] if run[0] else test.kind, run[2], run[5]) for run in runs]
         several = test.kind == "sim" and len(test.engines) > 1
         engine_text = f" in {failing[0][4]}" if failing and failing[0][4] and several else ""
         verdicts.append((test.name, verdict))
@@ -752,8 +822,7 @@ def main():
             say(f"FAIL  {test.name}  ({verdict}{engine_text}, {timing}, log {log_name})\n"
                 + log_tail(os.path.join(ROOT, log_name), 15))
 
-    builders.shutdown(wait=True)
-    pool.shutdown(wait=True)
+    scheduler.stop()
 
     # Merge and judge the coverage of the Verilator runs
     if settings.coverage:
@@ -769,9 +838,10 @@ def main():
                 handle.write(f"{name}\t{verdict}\n")
     if settings.times:
         with open(settings.times, "w") as handle:
-            handle.write("# test, kind, wall-clock seconds, CPU seconds\n")
-            for name, kind, seconds, cpu_seconds in sorted(times, key=lambda row: -row[3]):
-                handle.write(f"{name}\t{kind}\t{seconds:.1f}\t{cpu_seconds:.1f}\n")
+            handle.write("# Written by dv/run_tests.py --times: test, part (engine or kind), wall-clock seconds,\n"
+                         "# CPU seconds. --costs reads such a table to start the costliest parts first.\n")
+            for name, part, seconds, cpu_seconds in sorted(times, key=lambda row: -row[3]):
+                handle.write(f"{name}\t{part}\t{seconds:.1f}\t{cpu_seconds:.1f}\n")
     if known_failed:
         say(f"{known_failed} known issues failed as listed")
     say(f"{passed} passed, {failed} failed")
