@@ -474,6 +474,17 @@ Proofs
      - the PE's lanes and direction byte equal the chapter's formulas for
        every input within the same contract
      - induction at depth 1 (unbounded)
+   * - ``pe_lanes_cover``
+     - under the contract of ``pe_lanes_proof``, both ends of every stored
+       lane after a full cell, the ends of the lane that an edge or a
+       boundary cell stores, and a full cell at which each cross-lane
+       assumption holds with equality are reached from reset
+     - covers to depth 4
+   * - ``pe_cell_cover``
+     - under the same contract, every winner of each mask combination that
+       the chapter defines, and each extend flag of a full cell beside a
+       winner of another kind, are reached
+     - covers to depth 4
    * - ``pe_link_range``, ``pe_link_left``, ``pe_link_column``,
        ``pe_link_up``, ``pe_link_row``, ``pe_link_bound``,
        ``pe_link_edge_column``, ``pe_link_edge_row``
@@ -620,7 +631,9 @@ lanes as inputs, so they need the two cross-lane conditions of the
 chapter's argument as assumptions. With fully independent inputs in range
 the property is false (for example an up lane ``v = -126`` against a left
 lane ``u = 189`` gives ``u = 315``), because the lanes of neighbouring cells
-are correlated.
+are correlated. ``pe_lanes_cover`` reaches both ends of every stored lane,
+and a full cell at which each of the four assumptions holds with equality,
+which shows that they do not make the proof vacuous.
 
 The link proofs show these conditions at every cell with all three
 neighbours in band, the cells next to column 0 and row 0 included. Each

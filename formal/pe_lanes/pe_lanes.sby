@@ -17,6 +17,13 @@
 # every mask combination that the chapter defines. Both are one-step
 # induction (depth 1) after a base case that starts in reset.
 #
+# Task lanes_cover takes the same contract and reaches both ends of every
+# stored lane after a full cell, the ends of the lane that an edge or a
+# boundary cell stores, and a full cell at which each cross-lane assumption
+# holds with equality. Task cell_cover reaches every winner of each mask
+# combination that the reference defines, and each extend flag of a full
+# cell beside a winner of another kind. Both reach every case by step 3.
+#
 # The link tasks drop the cross-lane assumptions. They read the up
 # neighbour's y lanes, cell kind and left mask beside its ring lanes, and
 # take a contract on them that each PE is shown to meet for its own lanes.
@@ -63,6 +70,8 @@
 [tasks]
 prove lanes
 cell lanes
+lanes_cover lanes covers
+cell_cover lanes covers
 link_range link cut
 link_left link cut
 link_column link cut
@@ -72,7 +81,7 @@ link_bound link cut
 link_edge_column link cut
 link_edge_row link cut
 link_cross link cut
-link_cover link
+link_cover link covers
 link_gaps facts
 link_step facts
 link_spread facts
@@ -81,10 +90,12 @@ link_spread_next link facts
 hold
 
 [options]
-~link_cover: mode prove
-~link_cover: depth 1
-link_cover: mode cover
+~covers: mode prove
+~covers: depth 1
+covers: mode cover
 link_cover: depth 10
+lanes_cover: depth 4
+cell_cover: depth 4
 
 [engines]
 ~facts: smtbmc bitwuzla
@@ -93,6 +104,8 @@ facts: smtbmc bitwuzla -- --noincr
 [script]
 prove: read_slang rds_defs.vh rds_pe.v rds_pe_lanes_prop.sv --top rds_pe_lanes_prop
 cell: read_slang -D RDS_PE_CELL_CHECK rds_defs.vh rds_pe.v rds_pe_lanes_prop.sv --top rds_pe_lanes_prop
+lanes_cover: read_slang -D RDS_PE_LANES_COVER rds_defs.vh rds_pe.v rds_pe_lanes_prop.sv --top rds_pe_lanes_prop
+cell_cover: read_slang -D RDS_PE_CELL_CHECK -D RDS_PE_CELL_COVER rds_defs.vh rds_pe.v rds_pe_lanes_prop.sv --top rds_pe_lanes_prop
 link_range: read_slang -D RDS_PE_LINK_RANGE rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_left: read_slang -D RDS_PE_LINK_LEFT rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop
 link_column: read_slang -D RDS_PE_LINK_COLUMN rds_defs.vh rds_pe.v rds_pe_link_prop.sv --top rds_pe_link_prop

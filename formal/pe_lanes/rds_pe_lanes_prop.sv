@@ -121,6 +121,83 @@ module rds_pe_lanes_prop (
     end
   end
 
+`ifdef RDS_PE_LANES_COVER
+  // Cell shape of the last advance
+  localparam logic [2:0] HELD_OTHER = 3'd0;
+  localparam logic [2:0] HELD_FULL = 3'd1;
+  localparam logic [2:0] HELD_UP_EDGE = 3'd2;
+  localparam logic [2:0] HELD_LEFT_EDGE = 3'd3;
+  localparam logic [2:0] HELD_ROW = 3'd4;
+  localparam logic [2:0] HELD_COLUMN = 3'd5;
+
+  wire normal = (cell_kind_i == `RDS_CELL_NORMAL);
+  wire up_edge = normal && !diag_ok_i && up_ok_i && !left_ok_i;
+  wire left_edge = normal && !diag_ok_i && left_ok_i && !up_ok_i;
+  logic [2:0] shape;
+  logic [2:0] held;
+
+  always_comb begin
+    shape = HELD_OTHER;
+    if (full_cell) shape = HELD_FULL;
+    else if (up_edge) shape = HELD_UP_EDGE;
+    else if (left_edge) shape = HELD_LEFT_EDGE;
+    else if (cell_kind_i == `RDS_CELL_BND_ROW) shape = HELD_ROW;
+    else if (cell_kind_i == `RDS_CELL_BND_COL) shape = HELD_COLUMN;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held <= HELD_OTHER;
+    else if (advance_i) held <= shape;
+  end
+
+  wire live = started && rst_n;
+  wire after_full = live && (held == HELD_FULL);
+
+  // Reach both ends of every lane from a full cell
+  always_comb begin
+    if (after_full) begin
+      c_full_u_max : cover (left_u == LANE_MAX);
+      c_full_u_min : cover (left_u == LANE_MIN);
+      c_full_v_max : cover (left_v == LANE_MAX);
+      c_full_v_min : cover (left_v == LANE_MIN);
+      c_full_x1_max : cover (32'(dut.x1_reg) == GAP_MAX);
+      c_full_x1_min : cover (32'(dut.x1_reg) == GAP_MIN);
+      c_full_x2_max : cover (32'(dut.x2_reg) == GAP_MAX);
+      c_full_x2_min : cover (32'(dut.x2_reg) == GAP_MIN);
+      c_full_y1_max : cover (left_y1 == GAP_MAX);
+      c_full_y1_min : cover (left_y1 == GAP_MIN);
+      c_full_y2_max : cover (left_y2 == GAP_MAX);
+      c_full_y2_min : cover (left_y2 == GAP_MIN);
+    end
+  end
+
+  // Reach both ends of the lane an edge or boundary cell forms
+  // An edge cell picks a gap lane, at most 0, or the local zero, at most
+  // 126, so 126 is its top.
+  always_comb begin
+    if (live) begin
+      c_up_edge_max : cover (held == HELD_UP_EDGE && left_u == 126);
+      c_up_edge_min : cover (held == HELD_UP_EDGE && left_u == LANE_MIN);
+      c_left_edge_max : cover (held == HELD_LEFT_EDGE && left_v == 126);
+      c_left_edge_min : cover (held == HELD_LEFT_EDGE && left_v == LANE_MIN);
+      c_row_max : cover (held == HELD_ROW && left_v == LANE_MAX);
+      c_row_min : cover (held == HELD_ROW && left_v == LANE_MIN);
+      c_column_max : cover (held == HELD_COLUMN && left_u == LANE_MAX);
+      c_column_min : cover (held == HELD_COLUMN && left_u == LANE_MIN);
+    end
+  end
+
+  // Meet both cross-lane bounds at a full cell
+  always_comb begin
+    if (live && full_cell) begin
+      c_cross_left1 : cover (left_y1 + left_u - up_v == LANE_MAX);
+      c_cross_left2 : cover (left_y2 + left_u - up_v == LANE_MAX);
+      c_cross_up1 : cover (up_x1 + up_v - left_u == LANE_MAX);
+      c_cross_up2 : cover (up_x2 + up_v - left_u == LANE_MAX);
+    end
+  end
+`endif
+
 `ifdef RDS_PE_CELL_CHECK
   // Reference cell in plain integers
   // The cell task also proves the PE's collapsed sums equal to the chapter's
@@ -266,6 +343,52 @@ module rds_pe_lanes_prop (
       assert (32'(dut.dir_next) == ref_dir);
     end
   end
+
+`ifdef RDS_PE_CELL_COVER
+  // Mask combinations that the reference defines
+  wire both_sides = diag_ok_i && up_ok_i && left_ok_i;
+  wire up_diag = diag_ok_i && up_ok_i && !left_ok_i;
+  wire left_diag = diag_ok_i && left_ok_i && !up_ok_i;
+  wire up_only = !diag_ok_i && up_ok_i && !left_ok_i;
+  wire left_only = !diag_ok_i && left_ok_i && !up_ok_i;
+  wire [2:0] ref_origin = 3'(ref_dir);
+
+  // Reach every winner of each combination
+  always_comb begin
+    if (check_cell) begin
+      c_both_diag : cover (both_sides && ref_origin == `RDS_ORIGIN_DIAG);
+      c_both_zero : cover (both_sides && ref_origin == `RDS_ORIGIN_ZERO);
+      c_both_e1 : cover (both_sides && ref_origin == `RDS_ORIGIN_E1);
+      c_both_f1 : cover (both_sides && ref_origin == `RDS_ORIGIN_F1);
+      c_both_e2 : cover (both_sides && ref_origin == `RDS_ORIGIN_E2);
+      c_both_f2 : cover (both_sides && ref_origin == `RDS_ORIGIN_F2);
+      c_up_diag_diag : cover (up_diag && ref_origin == `RDS_ORIGIN_DIAG);
+      c_up_diag_zero : cover (up_diag && ref_origin == `RDS_ORIGIN_ZERO);
+      c_up_diag_e1 : cover (up_diag && ref_origin == `RDS_ORIGIN_E1);
+      c_up_diag_e2 : cover (up_diag && ref_origin == `RDS_ORIGIN_E2);
+      c_left_diag_diag : cover (left_diag && ref_origin == `RDS_ORIGIN_DIAG);
+      c_left_diag_zero : cover (left_diag && ref_origin == `RDS_ORIGIN_ZERO);
+      c_left_diag_f1 : cover (left_diag && ref_origin == `RDS_ORIGIN_F1);
+      c_left_diag_f2 : cover (left_diag && ref_origin == `RDS_ORIGIN_F2);
+      c_up_only_zero : cover (up_only && ref_origin == `RDS_ORIGIN_ZERO);
+      c_up_only_e1 : cover (up_only && ref_origin == `RDS_ORIGIN_E1);
+      c_up_only_e2 : cover (up_only && ref_origin == `RDS_ORIGIN_E2);
+      c_left_only_zero : cover (left_only && ref_origin == `RDS_ORIGIN_ZERO);
+      c_left_only_f1 : cover (left_only && ref_origin == `RDS_ORIGIN_F1);
+      c_left_only_f2 : cover (left_only && ref_origin == `RDS_ORIGIN_F2);
+    end
+  end
+
+  // Reach each extend flag beside a winner of another kind
+  always_comb begin
+    if (check_cell && both_sides) begin
+      c_extend_x1 : cover ((ref_dir & 8'h08) != 0 && ref_origin != `RDS_ORIGIN_E1);
+      c_extend_y1 : cover ((ref_dir & 8'h10) != 0 && ref_origin != `RDS_ORIGIN_F1);
+      c_extend_x2 : cover ((ref_dir & 8'h20) != 0 && ref_origin != `RDS_ORIGIN_E2);
+      c_extend_y2 : cover ((ref_dir & 8'h40) != 0 && ref_origin != `RDS_ORIGIN_F2);
+    end
+  end
+`endif
 `endif
 
 endmodule
