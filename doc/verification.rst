@@ -506,9 +506,10 @@ Proofs
      - induction at depth 1 after a base case from reset (unbounded)
    * - ``pe_link_cover``
      - under the link proofs' assumptions, a cell away from the boundary,
-       a cell next to column 0, one below row 0, cell (1, 1), and cells of
+       a cell next to column 0, one below row 0, cell (1, 1), cells of
        column 1 and row 1 two steps from cell (1, 1) with a nonzero
-       boundary lane are reached from reset
+       boundary lane, and a row 0 cell with a nonzero lane after another
+       (the second case of the column group) are reached from reset
      - covers to depth 10
    * - ``pe_hold_proof``
      - a PE with its advance low keeps its lanes, cell kind and left mask,

@@ -64,8 +64,9 @@
 # that the stored left mask is the effective one that the link tasks read.
 #
 # Task link_cover starts a job after reset with the true spread, and
-# reaches each kind of cell and edge cells on column 1 and row 1 two steps
-# away from cell (1, 1).
+# reaches each kind of cell, edge cells on column 1 and row 1 two steps
+# away from cell (1, 1), and a row 0 cell with a nonzero lane after another,
+# which is the second case of the column group.
 
 [tasks]
 prove lanes

@@ -785,6 +785,14 @@ module rds_pe_link_prop (
       cover (full && row_edge && d_i >= 2 && up_v != 0);
     end
   end
+
+  // Reach the column group on row 0
+  // Its second case is a row 0 cell after another in the same PE. The lane
+  // is nonzero from anti-diagonal -1 on outside local mode, so the column
+  // step there is not zero.
+  always_comb begin
+    if (live) cover (was_bnd_row && kind_prev == `RDS_CELL_BND_ROW && v != 0 && d_reg >= 1);
+  end
 `endif
 
 endmodule
