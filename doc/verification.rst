@@ -547,6 +547,14 @@ Proofs
        contract on the command
      - one array at full size, whose PEs lie outside the cone and are
        removed, induction at depth 1 (unbounded)
+   * - ``array_bnd_lane_cover``
+     - under the same contract on the command, at an advance, a row 0 cell
+       reads the lane -126, row 0 cells read a nonzero lane and a local
+       mode lane from anti-diagonal 2 on, a column 0 cell reads a nonzero
+       lane, a computed cell advances, the anti-diagonal restarts at -2
+       after a computed cell, and it steps on after a cycle without an
+       advance
+     - one array at full size, covers to depth 10
    * - ``array_wiring_proof``
      - every PE port reads the control register or copy of the array that
        ``array_bnd_lane_proof`` is about, and the ring runs from each PE to

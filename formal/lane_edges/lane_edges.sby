@@ -34,6 +34,11 @@
 # lane(d) of the mode and gaps that the PE reads. On the way it shows that
 # every PE reads the mode, gaps and lane of that command. It is inductive at
 # depth 1. The PEs lie outside the cone of the properties and are removed.
+# Task array_lane_cover takes the same contract and reaches, at an advance,
+# a row 0 cell with the lane -126, row 0 cells with a nonzero lane and in
+# local mode from anti-diagonal 2 on, a column 0 cell with a nonzero lane,
+# a computed cell, a restart at -2 after a computed cell, and a step after
+# a cycle without an advance (by step 7).
 #
 # Task array_wiring shows that every PE port reads the array's control
 # register or copy that the array proof is about, and that the ring runs
@@ -82,6 +87,7 @@ bnd_lane_identities restart
 bnd_lane_exact seq restart
 bnd_lane_cover seq
 array_lane array restart
+array_lane_cover array
 array_wiring wiring
 band pair
 band_rules pair
@@ -107,6 +113,8 @@ bnd_lane_cover: mode cover
 bnd_lane_cover: depth 14
 array_lane: mode prove
 array_lane: depth 1
+array_lane_cover: mode cover
+array_lane_cover: depth 10
 array_wiring: mode prove
 array_wiring: depth 1
 band: mode prove
@@ -144,7 +152,8 @@ bnd_lane_identities: prep -top rds_lane_identities
 bnd_lane_exact: read_slang -D RDS_SEQ_LANE_EXACT rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 bnd_lane_cover: read_slang -D RDS_SEQ_LANE_COVER rds_defs.vh rds_core_defs.vh rds_seq.v rds_seq_lane_prop.sv --top rds_seq_lane_prop
 seq: prep -top rds_seq_lane_prop
-array: read_slang rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_lane_prop.sv --top rds_array_lane_prop
+array_lane: read_slang rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_lane_prop.sv --top rds_array_lane_prop
+array_lane_cover: read_slang -D RDS_ARRAY_LANE_COVER rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_lane_prop.sv --top rds_array_lane_prop
 array: prep -top rds_array_lane_prop
 wiring: read_slang rds_defs.vh rds_core_defs.vh rds_pe.v rds_max4.v rds_array.v rds_array_wiring_prop.sv --top rds_array_wiring_prop
 wiring: prep -top rds_array_wiring_prop

@@ -223,4 +223,42 @@ module rds_array_lane_prop (
     end
   end
 
+`ifdef RDS_ARRAY_LANE_COVER
+  // Remember an advance in the cycle before
+  logic advance_last;
+
+  always_ff @(posedge clk) advance_last <= rst_n && advance;
+
+  wire [1:0] first_kind = g_pe[0].kind;
+  wire [1:0] last_kind = g_pe[PES-1].kind;
+  wire [1:0] first_mode = g_pe[0].mode;
+  int first_lane;
+  int last_lane;
+
+  assign first_lane = g_pe[0].lane_read;
+  assign last_lane = g_pe[PES-1].lane_read;
+
+  // Reach boundary and computed cells at an advance
+  // Row 0 lies at PE 0 of a group, and column 0 can lie at any PE, so the
+  // last PE takes the column and computed cells.
+  always_comb begin
+    if (started && rst_n && advance) begin
+      c_row_lane_min : cover (first_kind == `RDS_CELL_BND_ROW && first_lane == -126);
+      c_row_later : cover (first_kind == `RDS_CELL_BND_ROW && d >= 2 && first_lane != 0);
+      c_row_local : cover (first_kind == `RDS_CELL_BND_ROW && d >= 2
+          && first_mode == `RDS_MODE_LOCAL);
+      c_column : cover (last_kind == `RDS_CELL_BND_COL && d >= 2 && last_lane != 0);
+      c_normal : cover (last_kind == `RDS_CELL_NORMAL && d >= 1);
+    end
+  end
+
+  // Reach a restart after a computed cell and a step after a stall
+  always_comb begin
+    if (started && rst_n && advance) begin
+      c_restart : cover (d == -2 && seen && last_d >= 0);
+      c_stall : cover (!advance_last && seen && d == last_d + 1 && d >= 1);
+    end
+  end
+`endif
+
 endmodule
