@@ -474,6 +474,17 @@ Proofs
      - the PE's lanes and direction byte equal the chapter's formulas for
        every input within the same contract
      - induction at depth 1 (unbounded)
+   * - ``pe_lanes_cover``
+     - under the contract of ``pe_lanes_proof``, both ends of every stored
+       lane after a full cell, the ends of the lane that an edge or a
+       boundary cell stores, and a full cell at which each cross-lane
+       assumption holds with equality are reached from reset
+     - covers to depth 4
+   * - ``pe_cell_cover``
+     - under the same contract, every winner of each mask combination that
+       the chapter defines, and each extend flag of a full cell beside a
+       winner of another kind, are reached
+     - covers to depth 4
    * - ``pe_link_range``, ``pe_link_left``, ``pe_link_column``,
        ``pe_link_up``, ``pe_link_row``, ``pe_link_bound``,
        ``pe_link_edge_column``, ``pe_link_edge_row``
@@ -495,9 +506,10 @@ Proofs
      - induction at depth 1 after a base case from reset (unbounded)
    * - ``pe_link_cover``
      - under the link proofs' assumptions, a cell away from the boundary,
-       a cell next to column 0, one below row 0, cell (1, 1), and cells of
+       a cell next to column 0, one below row 0, cell (1, 1), cells of
        column 1 and row 1 two steps from cell (1, 1) with a nonzero
-       boundary lane are reached from reset
+       boundary lane, and a row 0 cell with a nonzero lane after another
+       (the second case of the column group) are reached from reset
      - covers to depth 10
    * - ``pe_hold_proof``
      - a PE with its advance low keeps its lanes, cell kind and left mask,
@@ -535,6 +547,14 @@ Proofs
        contract on the command
      - one array at full size, whose PEs lie outside the cone and are
        removed, induction at depth 1 (unbounded)
+   * - ``array_bnd_lane_cover``
+     - under the same contract on the command, at an advance, a row 0 cell
+       reads the lane -126, row 0 cells read a nonzero lane and a local
+       mode lane from anti-diagonal 2 on, a column 0 cell reads a nonzero
+       lane, a computed cell advances, the anti-diagonal restarts at -2
+       after a computed cell, and it steps on after a cycle without an
+       advance
+     - one array at full size, covers to depth 10
    * - ``array_wiring_proof``
      - every PE port reads the control register or copy of the array that
        ``array_bnd_lane_proof`` is about, and the ring runs from each PE to
@@ -620,7 +640,9 @@ lanes as inputs, so they need the two cross-lane conditions of the
 chapter's argument as assumptions. With fully independent inputs in range
 the property is false (for example an up lane ``v = -126`` against a left
 lane ``u = 189`` gives ``u = 315``), because the lanes of neighbouring cells
-are correlated.
+are correlated. ``pe_lanes_cover`` reaches both ends of every stored lane,
+and a full cell at which each of the four assumptions holds with equality,
+which shows that they do not make the proof vacuous.
 
 The link proofs show these conditions at every cell with all three
 neighbours in band, the cells next to column 0 and row 0 included. Each
