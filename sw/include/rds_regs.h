@@ -67,6 +67,7 @@
 #define RDS_ALPHA         32u
 #define RDS_DNA_MAX_LEN   32768u
 #define RDS_PROT_MAX_LEN  8192u
+/* Full build; a reduced build gives its depth in CONFIG.TB_DEPTH_LOG2 */
 #define RDS_TB_DEPTH      8192u
 #define RDS_QRING_LOG2_MAX  15u
 #define RDS_MATRIX_WORDS  256u
@@ -117,6 +118,15 @@
 #define RDS_IRQ_RECONF_SHIFT 16
 #define RDS_IRQ_RECONF_MASK  0x1u
 
+/* Ring bases, address bits 31:6 in DESC_BASE_LO and CPL_BASE_LO */
+#define RDS_QBASE_LO_SHIFT 6
+#define RDS_QBASE_LO_MASK  0x3FFFFFFu
+#define RDS_RING_ENTRY_BYTES 64u
+
+/* DESC_PROD, CPL_PROD and CPL_CONS */
+#define RDS_INDEX_SHIFT 0
+#define RDS_INDEX_MASK  0xFFFFu
+
 /* Queue RING_SIZE */
 #define RDS_QRING_SIZE_DESC_SHIFT 0
 #define RDS_QRING_SIZE_DESC_MASK  0xFu
@@ -165,6 +175,11 @@
 #define RDS_COALESCE_TIMER_SHIFT 8
 #define RDS_COALESCE_TIMER_MASK  0xFFFFFFu
 
+/* Reset values other than 0 */
+#define RDS_STATUS_RESET     0x00000001u
+#define RDS_STEER_RESET(q)   ((uint32_t)(q) % RDS_NUM_ARRAYS)
+#define RDS_COALESCE_RESET   0x00000001u
+
 /* Trap registers */
 #define RDS_TRAP_INFO_CAUSE_SHIFT         0
 #define RDS_TRAP_INFO_CAUSE_MASK          0xFu
@@ -188,6 +203,12 @@
 #define RDS_CAUSE_RESULT_OVF 5u
 #define RDS_CAUSE_AXI_READ   6u
 #define RDS_CAUSE_AXI_WRITE  7u
+
+/* Matrix entry, one a byte; bit 7 reads back as a copy of bit 6 */
+#define RDS_MATRIX_ENTRY_MASK 0x7Fu
+#define RDS_SUB_MIN           (-64)
+#define RDS_SUB_MAX           63
+#define RDS_GAP_MAX           63u
 
 /* Profile staging */
 #define RDS_GAPS_Q1_SHIFT           0
@@ -251,6 +272,10 @@
 #define RDS_CPL_BONUS_MASK    0x1u
 #define RDS_CPL_TB_SHIFT      10
 #define RDS_CPL_TB_MASK       0x1u
+
+/* Completion queue halfword, bits 15:4 written as 0 */
+#define RDS_CPL_QUEUE_SHIFT 0
+#define RDS_CPL_QUEUE_MASK  0xFu
 
 /* Operation record */
 #define RDS_OPREC_OP_SHIFT  0
