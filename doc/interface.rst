@@ -224,8 +224,9 @@ accepted while a publish copy runs (see Parameter sets). A read is accepted
 with ``s_axil_arready`` high whenever no read response is waiting. It returns
 the register contents of the cycle in which it was accepted, and
 ``s_axil_rvalid`` rises in the next cycle. Address bits 1:0 are ignored.
-Unlisted addresses read as 0 and ignore writes. Writes to read-only registers
-and fields are ignored.
+Unlisted addresses read as 0 and ignore writes, and so do the bits that a
+register table does not list. Writes to read-only registers and fields are
+ignored. None of these writes sets STATUS.IGNORED or counts in STAT_IGNORED.
 
 Clock and reset
 ---------------
@@ -271,7 +272,8 @@ All registers are 32 bits wide. Access types:
    * - RO
      - read only, writes are ignored
    * - W1C
-     - read, write 1 to clear a bit, writing 0 leaves it
+     - read, set by the block and kept until you write 1 to it, writing 0
+       leaves it
    * - CMD
      - write-only command bit, reads as 0
 
@@ -533,19 +535,19 @@ wrap. A ring of ``2^k`` entries holds index ``n`` in slot ``n mod 2^k``.
      - 1
      - CTRL.RESUME
      - CMD
-     - 
+     - 0
      - re-run the trapped job
    * -
      - 2
      - CTRL.SKIP
      - CMD
-     - 
+     - 0
      - move past the trapped job
    * -
      - 3
      - CTRL.RESET
      - CMD
-     - 
+     - 0
      - empty the queue
    * - ``0x28``
      - 2:0
@@ -689,7 +691,7 @@ Profile staging and parameter sets
      - RW
      - 0
      - a write publishes the staging to this set, a read returns the set of
-       the last publish
+       the last write, accepted or rejected
    * -
      - 8
      - PUBLISH.REJECTED
@@ -1087,7 +1089,8 @@ job is picked only when it has a free completion slot.
 
 A completion record is visible when CPL_PROD has passed its sequence number.
 Slots at and beyond CPL_PROD have undefined contents. After reading records
-you write CPL_CONS forward, to at most CPL_PROD, which frees their slots.
+you write CPL_CONS forward, to at most CPL_PROD, which frees their slots. The
+block does not check DESC_PROD or CPL_CONS against these limits.
 
 Picking and dispatch
 ~~~~~~~~~~~~~~~~~~~~
@@ -1190,7 +1193,11 @@ is set and the count clears, in the cycle in which CPL_PROD shows the record.
 When COALESCE.TIMER is nonzero a timer starts as the count leaves 0, and when
 it has run TIMER cycles with the count still nonzero, the pending bit is set
 and the count clears. A count of 0 disables the first trigger and a timer of
-0 the second. Writing COALESCE restarts neither.
+0 the second. Writing COALESCE restarts neither. The count is compared with
+COALESCE.COUNT only as a record becomes visible, so a COUNT written at or
+below the count already reached sets the pending bit with the next record.
+The timer is compared in every cycle, so a TIMER written at or below the
+cycles it has already run sets the pending bit in the cycle after the write.
 
 IRQ_STATUS.RECONF is set in the cycle a partition change takes effect.
 
@@ -1518,11 +1525,13 @@ The commands in CTRL act as follows.
 
 After RESUME or SKIP the queue is running if ENABLE, as written in the same
 write, is set, and idle otherwise. A command written in a state where it is
-not accepted is ignored: it changes nothing, sets STATUS.IGNORED and
-increments STAT_IGNORED. A write with more than one command bit set is
-ignored in the same way, whatever the state. ENABLE in such a write still
-takes effect. Writes to DESC_BASE, CPL_BASE and RING_SIZE outside idle are
-ignored and counted in the same way.
+not accepted is ignored. It has no effect of its own, but it sets
+STATUS.IGNORED and increments STAT_IGNORED. A write with more than one command
+bit set is ignored in the same way, whatever the state. The ENABLE bit of a
+CTRL write acts as in a write with no command bit, whether the command is
+accepted or ignored, except that an accepted RESET leaves ENABLE clear.
+Writes to DESC_BASE, CPL_BASE and RING_SIZE outside idle are ignored and
+counted in the same way.
 
 Statistics
 ----------
@@ -1619,7 +1628,8 @@ index, parameter set or array, and what happens.
        releases.
    * - RESUME, SKIP or RESET written while the queue is running, halting or
        draining (or RESUME or SKIP while idle)
-     - Ignored, STATUS.IGNORED set and STAT_IGNORED incremented.
+     - Ignored, STATUS.IGNORED set and STAT_IGNORED incremented. The ENABLE
+       bit of the write acts as in a write with no command bit.
    * - A command written in the cycle in which the queue enters halted
      - The command sees the old state, halting, and is ignored.
    * - Two or more command bits in one CTRL write
