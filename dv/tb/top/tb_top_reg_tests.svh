@@ -51,70 +51,35 @@
                              expected));
   endfunction
 
-  // Every register after a reset of the block
+  // Every register after a reset of the block, whole words at the specification's addresses.
+  // The matrix words are checked by top_reg_staging_reset.
   task automatic check_block_reset(string phase);
-    logic [31:0] value;
-    $display("tb_top: %s: reading every register", phase);
-
-    // Identification and configuration
-    sw.bus.check(`RDS_REG_ID, 32'hFFFF_FFFF, `RDS_ID_VALUE, {phase, " ID"});
-    sw.bus.check(`RDS_REG_VERSION, 32'hFFFF_FFFF, `RDS_VERSION_VALUE, {phase, " VERSION"});
-    sw.bus.check(`RDS_REG_CONFIG, 32'h00FF_FFFF, (SETS << 16) | (QUEUES << 8) | ARRAYS,
-                 {phase, " CONFIG"});
-    sw.bus.read(`RDS_REG_CONFIG, value);
-    if (value[`RDS_CONFIG_TB_DEPTH_LOG2] == 0 || value[`RDS_CONFIG_TB_DEPTH_LOG2] > 13)
-      record_error($sformatf("%s CONFIG.TB_DEPTH_LOG2 reads %0d, expected 1 to 13", phase,
-                             value[`RDS_CONFIG_TB_DEPTH_LOG2]));
-
-    // Control, status and interrupts
-    sw.bus.check(`RDS_REG_CTRL, 32'h1, 32'h0, {phase, " CTRL"});
-    sw.bus.check(`RDS_REG_STATUS, 32'hF1, 32'h1, {phase, " STATUS"});
-    sw.bus.check(`RDS_REG_PARTITION, 32'h7, 32'h0, {phase, " PARTITION"});
-    sw.bus.check(`RDS_REG_PART_STATUS, 32'h307, 32'h0, {phase, " PART_STATUS"});
-    sw.bus.check(`RDS_REG_IRQ_STATUS, 32'h1FFFF, 32'h0, {phase, " IRQ_STATUS"});
-    sw.bus.check(`RDS_REG_IRQ_ENABLE, 32'h1FFFF, 32'h0, {phase, " IRQ_ENABLE"});
+    reg_spec_list map = spec_registers();
+    reg_spec_list registers;
+    foreach (map[k]) if (!map[k].matrix) registers.push_back(map[k]);
+    check_map_reset(registers, phase);
     if (irq !== 1'b0) record_error({phase, " irq high after reset"});
-
-    // Statistics
-    for (int a = 0; a < ARRAYS; a++) begin
-      sw.bus.check(`RDS_REG_STAT_BUSY + 16'(4 * a), 32'hFFFF_FFFF, 32'h0,
-                   $sformatf("%s STAT_BUSY[%0d]", phase, a));
-      sw.bus.check(`RDS_REG_STAT_CELLS + 16'(4 * a), 32'hFFFF_FFFF, 32'h0,
-                   $sformatf("%s STAT_CELLS[%0d]", phase, a));
-    end
-    sw.bus.check(`RDS_REG_STAT_JOBS, 32'hFFFF_FFFF, 32'h0, {phase, " STAT_JOBS"});
-    sw.bus.check(`RDS_REG_STAT_PUBLISH_REJECTS, 32'hFFFF_FFFF, 32'h0,
-                 {phase, " STAT_PUBLISH_REJECTS"});
-    sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, 32'h0, {phase, " STAT_IGNORED"});
-    sw.bus.check(`RDS_REG_STAT_TRAPS, 32'hFFFF_FFFF, 32'h0, {phase, " STAT_TRAPS"});
 
     // Unlisted addresses in the global area
     sw.bus.check(16'h000C, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x000C"});
     sw.bus.check(16'h004C, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x004C"});
     sw.bus.check(16'h00B0, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x00B0"});
-
-    // Every queue
-    for (int q = 0; q < QUEUES; q++) check_queue_reset(q, phase, 1'b1);
-
-    // Gap staging, publish and parameter sets
-    sw.bus.check(`RDS_REG_GAPS, 32'h3F3F_3F3F, 32'h0, {phase, " GAPS"});
-    sw.bus.check(`RDS_REG_PUBLISH, 32'h307, 32'h0, {phase, " PUBLISH"});
-    for (int s = 0; s < SETS; s++)
-    sw.bus.check(`RDS_REG_SET_STATUS + 16'(4 * s), 32'h3FF, 32'h0,
-                 $sformatf("%s SET_STATUS[%0d]", phase, s));
   endtask
 
-  // Queue registers at their reset values; with whole_block the kept ones too
-  task automatic check_queue_reset(int queue_id, string phase, bit whole_block);
+  // Queue registers that a queue reset clears
+  task automatic check_queue_reset(int queue_id, string phase);
     string prefix = $sformatf("%s queue %0d", phase, queue_id);
     logic [31:0] status;
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_DESC_PROD), 32'hFFFF, 32'h0, {prefix, " DESC_PROD"});
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_DESC_PROD), 32'hFFFF_FFFF, 32'h0,
+                 {prefix, " DESC_PROD"});
     sw.bus.check(queue_reg(queue_id, `RDS_QREG_FETCH), 32'hFFFF_FFFF, 32'h0, {prefix, " FETCH"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_PROD), 32'hFFFF, 32'h0, {prefix, " CPL_PROD"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_CONS), 32'hFFFF, 32'h0, {prefix, " CPL_CONS"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CTRL), 32'hF, 32'h0, {prefix, " CTRL"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_STATUS), 32'h1F7, 32'h0, {prefix, " STATUS"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_TRAP_INFO), 32'hFFFF_003F, 32'h0,
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_PROD), 32'hFFFF_FFFF, 32'h0,
+                 {prefix, " CPL_PROD"});
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_CONS), 32'hFFFF_FFFF, 32'h0,
+                 {prefix, " CPL_CONS"});
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CTRL), 32'hFFFF_FFFF, 32'h0, {prefix, " CTRL"});
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_STATUS), 32'hFFFF_FFFF, 32'h0, {prefix, " STATUS"});
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_TRAP_INFO), 32'hFFFF_FFFF, 32'h0,
                  {prefix, " TRAP_INFO"});
     sw.bus.check(queue_reg(queue_id, `RDS_QREG_TRAP_POS), 32'hFFFF_FFFF, 32'h0,
                  {prefix, " TRAP_POS"});
@@ -123,19 +88,6 @@
     sw.bus.read(`RDS_REG_IRQ_STATUS, status);
     if (status[queue_id])
       record_error($sformatf("%s IRQ_STATUS bit %0d set, expected clear", prefix, queue_id));
-    if (!whole_block) return;
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_DESC_BASE_LO), 32'hFFFF_FFFF, 32'h0,
-                 {prefix, " DESC_BASE_LO"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_DESC_BASE_HI), 32'hFFFF_FFFF, 32'h0,
-                 {prefix, " DESC_BASE_HI"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_BASE_LO), 32'hFFFF_FFFF, 32'h0,
-                 {prefix, " CPL_BASE_LO"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_BASE_HI), 32'hFFFF_FFFF, 32'h0,
-                 {prefix, " CPL_BASE_HI"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_RING_SIZE), 32'hF0F, 32'h0, {prefix, " RING_SIZE"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_STEER), 32'h3, queue_id % ARRAYS, {prefix, " STEER"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_COALESCE), 32'hFFFF_FFFF, 32'h1,
-                 {prefix, " COALESCE"});
   endtask
 
   // Registers that a queue reset keeps
@@ -152,9 +104,10 @@
                  {prefix, " CPL_BASE_LO kept"});
     sw.bus.check(queue_reg(queue_id, `RDS_QREG_CPL_BASE_HI), 32'hFFFF_FFFF, cpl_base[63:32],
                  {prefix, " CPL_BASE_HI kept"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_RING_SIZE), 32'hF0F,
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_RING_SIZE), 32'hFFFF_FFFF,
                  (sw.cpl_log2[queue_id] << 8) | sw.desc_log2[queue_id], {prefix, " RING_SIZE kept"});
-    sw.bus.check(queue_reg(queue_id, `RDS_QREG_STEER), 32'h3, home_array, {prefix, " STEER kept"});
+    sw.bus.check(queue_reg(queue_id, `RDS_QREG_STEER), 32'hFFFF_FFFF, home_array,
+                 {prefix, " STEER kept"});
     sw.bus.check(queue_reg(queue_id, `RDS_QREG_COALESCE), 32'hFFFF_FFFF, coalesce,
                  {prefix, " COALESCE kept"});
   endtask
@@ -180,6 +133,7 @@
     bit met;
 
     // Power-up reset, read before any write
+    if (map_differences() > 0) record_error("register defines differ from the specification");
     memory.clear();
     sw.forget_jobs();
     sw.apply_reset(4);
@@ -227,7 +181,7 @@
     sw.bus.check(queue_reg(5, `RDS_QREG_CPL_PROD), 32'hFFFF, 32'h3, "queue 5 CPL_PROD before");
     queue_command(5, QUEUE_RESET);
     forget_queue(5);
-    check_queue_reset(5, "after RESET from idle", 1'b0);
+    check_queue_reset(5, "after RESET from idle");
     check_queue_kept(5, 3, 32'h2, "after RESET from idle");
 
     // The partial count went with the reset, so one completion must not fire
@@ -259,7 +213,7 @@
                  QUEUE_IGNORED | `RDS_QSTATE_HALTED, "queue 6 halted and IGNORED before RESET");
     queue_command(6, QUEUE_RESET);
     forget_queue(6);
-    check_queue_reset(6, "after RESET from halted", 1'b0);
+    check_queue_reset(6, "after RESET from halted");
     check_queue_kept(6, 2, coalesce, "after RESET from halted");
 
     // The queue runs again from index 0
@@ -381,6 +335,7 @@
     late_seen = irq_rise_cycles.size() > 0;
     $display("tb_top: threshold lowered to 2 with a count of 3: irq %s before another record",
              late_seen ? "rose" : "stayed low");
+    if (late_seen) record_error("threshold lowered below the count: irq rose without a record");
     sw.consume(0);
     sw.submit(short_dna_job(0, 0, 10, 30));
     wait_responses(4, 20000, "record after the lower threshold");
@@ -433,4 +388,25 @@
     if (irq !== expected) record_error($sformatf("%s: irq %0b, expected %0b", what, irq, expected));
     if (irq !== |(status[16:0] & enable[16:0]))
       record_error($sformatf("%s: irq %0b is not the OR of IRQ_STATUS & IRQ_ENABLE", what, irq));
+  endtask
+
+  // Read every register of the map against its reset value, whole words
+  task automatic check_map_reset(reg_spec_list map, string phase);
+    logic [31:0] value;
+    int wrong = 0;
+    $display("tb_top: %s: reading %0d registers of the map", phase, map.size());
+    foreach (map[k]) begin
+      sw.bus.read(map[k].addr, value);
+      if ((value & map[k].fixed) != (map[k].reset_value & map[k].fixed)) begin
+        wrong++;
+        record_error($sformatf("%s: %s at 0x%04h reads 0x%08h, expected 0x%08h", phase,
+                               map[k].name, map[k].addr, value & map[k].fixed,
+                               map[k].reset_value & map[k].fixed));
+      end
+      if (map[k].fixed != 32'hFFFF_FFFF && (value[31:24] == 0 || value[31:24] > 13))
+        record_error($sformatf("%s: %s.TB_DEPTH_LOG2 reads %0d, expected 1 to 13", phase,
+                               map[k].name, value[31:24]));
+    end
+    $display("tb_top: %s: %0d of %0d registers at their reset value", phase, map.size() - wrong,
+             map.size());
   endtask

@@ -29,21 +29,29 @@
       vif.arprot <= 3'd0;
     endfunction
 
-    // Write one register; accepted is the cycle of the handshake
-    task write_at(input logic [15:0] addr, input logic [31:0] data, output longint accepted);
+    // Write one register with strobes and protection; accepted is the cycle of the handshake
+    task write_raw(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strobe,
+                   input logic [2:0] prot, output longint accepted);
       write_lock.get(1);
       vif.awaddr <= addr;
       vif.wdata <= data;
-      vif.wstrb <= 4'hF;
+      vif.wstrb <= strobe;
+      vif.awprot <= prot;
       vif.awvalid <= 1'b1;
       vif.wvalid <= 1'b1;
       do @(posedge vif.clk); while (!(vif.awready && vif.wready && vif.rst_n));
       accepted = vif.cycle;
       vif.awvalid <= 1'b0;
       vif.wvalid <= 1'b0;
+      vif.wstrb <= 4'hF;
+      vif.awprot <= 3'd0;
       do @(posedge vif.clk); while (!vif.bvalid);
       writes++;
       write_lock.put(1);
+    endtask
+
+    task write_at(input logic [15:0] addr, input logic [31:0] data, output longint accepted);
+      write_raw(addr, data, 4'hF, 3'd0, accepted);
     endtask
 
     task write(input logic [15:0] addr, input logic [31:0] data);
@@ -51,16 +59,34 @@
       write_at(addr, data, accepted);
     endtask
 
-    task read(input logic [15:0] addr, output logic [31:0] data);
+    task read_raw(input logic [15:0] addr, input logic [2:0] prot, output logic [31:0] data,
+                  output longint accepted);
       read_lock.get(1);
       vif.araddr <= addr;
+      vif.arprot <= prot;
       vif.arvalid <= 1'b1;
       do @(posedge vif.clk); while (!(vif.arready && vif.rst_n));
+      accepted = vif.cycle;
       vif.arvalid <= 1'b0;
+      vif.arprot <= 3'd0;
       do @(posedge vif.clk); while (!vif.rvalid);
       data = vif.rdata;
       reads++;
       read_lock.put(1);
+    endtask
+
+    task read(input logic [15:0] addr, output logic [31:0] data);
+      longint accepted;
+      read_raw(addr, 3'd0, data, accepted);
+    endtask
+
+    task read_at(input logic [15:0] addr, output logic [31:0] data, output longint accepted);
+      read_raw(addr, 3'd0, data, accepted);
+    endtask
+
+    // Return at the start of a cycle, so that a request driven now is offered in it
+    task start_in(longint cycle);
+      while (vif.cycle + 1 < cycle) @(posedge vif.clk);
     endtask
 
     // Read until (value & mask) == want, for at most limit cycles

@@ -95,6 +95,8 @@ package top_tb_pkg;
     CPL_OP_COUNT,
     CPL_FIRST,
     CPL_CELLS,
+    CPL_START_I,
+    CPL_START_J,
     CPL_RESERVED,
     CPL_FIELDS
   } cpl_field_t;
@@ -127,6 +129,8 @@ package top_tb_pkg;
       CPL_OP_COUNT: return "OP_COUNT";
       CPL_FIRST: return "FIRST";
       CPL_CELLS: return "CELLS";
+      CPL_START_I: return "START_I";
+      CPL_START_J: return "START_J";
       default: return "RESERVED";
     endcase
   endfunction
@@ -167,8 +171,10 @@ package top_tb_pkg;
         CPL_OP_COUNT: return longint'(record[`RDS_CPL_OP_COUNT]);
         CPL_FIRST: return longint'(record[`RDS_CPL_FIRST]);
         CPL_CELLS: return longint'(record[`RDS_CPL_CELLS]);
+        CPL_START_I: return longint'(record[`RDS_CPL_START_I]);
+        CPL_START_J: return longint'(record[`RDS_CPL_START_J]);
         default:
-        return longint'({record[15:11], record[95:84]}) | longint'(|record[511:416]) << 20;
+        return longint'({record[15:11], record[95:84]}) | longint'(|record[511:448]) << 17;
       endcase
     endfunction
   endclass
@@ -576,6 +582,254 @@ package top_tb_pkg;
   // Bytes of a window holding its residues
   function automatic longint unsigned window_bytes(int alphabet, int window);
     return alphabet ? longint'(window) : longint'((window + 3) / 4);
+  endfunction
+
+  // Register map of the specification, written apart from the RTL's defines
+  class reg_spec;
+    string name;
+    logic [15:0] addr;
+    logic [31:0] reset_value;
+    logic [31:0] fixed;
+    logic [31:0] writable;
+    logic [31:0] clearable;
+    bit starts_work;
+    bit matrix;
+
+    function new(string reg_name, logic [15:0] address, logic [31:0] value, logic [31:0] rw_bits,
+                 logic [31:0] w1c_bits, bit has_effect);
+      name = reg_name;
+      addr = address;
+      reset_value = value;
+      fixed = 32'hFFFF_FFFF;
+      writable = rw_bits;
+      clearable = w1c_bits;
+      starts_work = has_effect;
+      matrix = 1'b0;
+    endfunction
+
+    // Value read after a write of data to a register at its reset value
+    function logic [31:0] after_write(logic [31:0] data);
+      logic [31:0] value = (data & writable) | (reset_value & ~writable & ~clearable);
+      if (matrix) for (int k = 0; k < 4; k++) value[8*k+7] = data[8*k+6];
+      return value;
+    endfunction
+  endclass
+
+  typedef reg_spec reg_spec_list[$];
+
+  function automatic reg_spec reg_entry(string name, logic [15:0] address, logic [31:0] value,
+                                        logic [31:0] rw_bits, logic [31:0] w1c_bits = 32'h0,
+                                        bit has_effect = 1'b0);
+    reg_spec entry = new(name, address, value, rw_bits, w1c_bits, has_effect);
+    return entry;
+  endfunction
+
+  // Every listed register with its reset value; unlisted bits read as 0
+  function automatic reg_spec_list spec_registers();
+    reg_spec_list map;
+    reg_spec entry;
+
+    // Global registers and statistics
+    map.push_back(reg_entry("ID", 16'h0000, 32'h5244_5357, 32'h0));
+    map.push_back(reg_entry("VERSION", 16'h0004, `RDS_VERSION_VALUE, 32'h0));
+    entry = reg_entry("CONFIG", 16'h0008, 32'h0D08_1004, 32'h0);
+    entry.fixed = 32'h00FF_FFFF;
+    map.push_back(entry);
+    map.push_back(reg_entry("CTRL", 16'h0010, 32'h0, 32'h1));
+    map.push_back(reg_entry("STATUS", 16'h0014, 32'h1, 32'h0));
+    map.push_back(reg_entry("PARTITION", 16'h0020, 32'h0, 32'h7, 32'h0, 1'b1));
+    map.push_back(reg_entry("PART_STATUS", 16'h0024, 32'h0, 32'h0, 32'h200));
+    map.push_back(reg_entry("IRQ_STATUS", 16'h0040, 32'h0, 32'h0, 32'h1_FFFF));
+    map.push_back(reg_entry("IRQ_ENABLE", 16'h0044, 32'h0, 32'h1_FFFF));
+    for (int a = 0; a < 4; a++) begin
+      map.push_back(reg_entry($sformatf("STAT_BUSY[%0d]", a), 16'h0080 + 16'(4 * a), 32'h0,
+                              32'h0));
+      map.push_back(reg_entry($sformatf("STAT_CELLS[%0d]", a), 16'h0090 + 16'(4 * a), 32'h0,
+                              32'h0));
+    end
+    map.push_back(reg_entry("STAT_JOBS", 16'h00A0, 32'h0, 32'h0));
+    map.push_back(reg_entry("STAT_PUBLISH_REJECTS", 16'h00A4, 32'h0, 32'h0));
+    map.push_back(reg_entry("STAT_IGNORED", 16'h00A8, 32'h0, 32'h0));
+    map.push_back(reg_entry("STAT_TRAPS", 16'h00AC, 32'h0, 32'h0));
+
+    // Queue registers
+    for (int q = 0; q < 16; q++) begin
+      logic [15:0] base = 16'h1000 + 16'(16'h40 * q);
+      string queue_name = $sformatf("queue %0d ", q);
+      map.push_back(reg_entry({queue_name, "DESC_BASE_LO"}, base + 16'h00, 32'h0, 32'hFFFF_FFC0));
+      map.push_back(reg_entry({queue_name, "DESC_BASE_HI"}, base + 16'h04, 32'h0, 32'hFFFF_FFFF));
+      map.push_back(reg_entry({queue_name, "CPL_BASE_LO"}, base + 16'h08, 32'h0, 32'hFFFF_FFC0));
+      map.push_back(reg_entry({queue_name, "CPL_BASE_HI"}, base + 16'h0C, 32'h0, 32'hFFFF_FFFF));
+      map.push_back(reg_entry({queue_name, "RING_SIZE"}, base + 16'h10, 32'h0, 32'h0000_0F0F));
+      map.push_back(reg_entry({queue_name, "DESC_PROD"}, base + 16'h14, 32'h0, 32'h0000_FFFF));
+      map.push_back(reg_entry({queue_name, "FETCH"}, base + 16'h18, 32'h0, 32'h0));
+      map.push_back(reg_entry({queue_name, "CPL_PROD"}, base + 16'h1C, 32'h0, 32'h0));
+      map.push_back(reg_entry({queue_name, "CPL_CONS"}, base + 16'h20, 32'h0, 32'h0000_FFFF));
+      map.push_back(reg_entry({queue_name, "CTRL"}, base + 16'h24, 32'h0, 32'h1, 32'h0, 1'b1));
+      map.push_back(reg_entry({queue_name, "STATUS"}, base + 16'h28, 32'h0, 32'h0, 32'h100));
+      map.push_back(reg_entry({queue_name, "STEER"}, base + 16'h2C, q % 4, 32'h3));
+      map.push_back(reg_entry({queue_name, "COALESCE"}, base + 16'h30, 32'h1, 32'hFFFF_FFFF));
+      map.push_back(reg_entry({queue_name, "TRAP_INFO"}, base + 16'h34, 32'h0, 32'h0));
+      map.push_back(reg_entry({queue_name, "TRAP_POS"}, base + 16'h38, 32'h0, 32'h0));
+      map.push_back(reg_entry({queue_name, "TRAP_SCORE"}, base + 16'h3C, 32'h0, 32'h0));
+    end
+
+    // Profile staging and parameter sets
+    for (int a = 0; a < 32; a++)
+    for (int w = 0; w < 8; w++) begin
+      entry = reg_entry($sformatf("MATRIX row %0d word %0d", a, w), 16'h4000 + 16'(32 * a + 4 * w),
+                        32'h0, 32'h7F7F_7F7F);
+      entry.matrix = 1'b1;
+      map.push_back(entry);
+    end
+    map.push_back(reg_entry("GAPS", 16'h4400, 32'h0, 32'h3F3F_3F3F));
+    map.push_back(reg_entry("PUBLISH", 16'h4404, 32'h0, 32'h7, 32'h0, 1'b1));
+    for (int set = 0; set < 8; set++)
+    map.push_back(reg_entry($sformatf("SET_STATUS[%0d]", set), 16'h4420 + 16'(4 * set), 32'h0,
+                            32'h0));
+    return map;
+  endfunction
+
+  // Compare one define of the RTL with the specification's value
+  function automatic int define_differs(string name, longint unsigned seen,
+                                        longint unsigned expected);
+    if (seen == expected) return 0;
+    $display("tb_top: ERROR define %s is 0x%0h, the specification gives 0x%0h", name, seen,
+             expected);
+    return 1;
+  endfunction
+
+  // Register defines that the testbench takes from the RTL, against the specification
+  function automatic int map_differences();
+    int count = 0;
+    logic [31:0] probe;
+
+    // Global addresses
+    count += define_differs("RDS_REG_ID", `RDS_REG_ID, 16'h0000);
+    count += define_differs("RDS_REG_VERSION", `RDS_REG_VERSION, 16'h0004);
+    count += define_differs("RDS_REG_CONFIG", `RDS_REG_CONFIG, 16'h0008);
+    count += define_differs("RDS_REG_CTRL", `RDS_REG_CTRL, 16'h0010);
+    count += define_differs("RDS_REG_STATUS", `RDS_REG_STATUS, 16'h0014);
+    count += define_differs("RDS_REG_PARTITION", `RDS_REG_PARTITION, 16'h0020);
+    count += define_differs("RDS_REG_PART_STATUS", `RDS_REG_PART_STATUS, 16'h0024);
+    count += define_differs("RDS_REG_IRQ_STATUS", `RDS_REG_IRQ_STATUS, 16'h0040);
+    count += define_differs("RDS_REG_IRQ_ENABLE", `RDS_REG_IRQ_ENABLE, 16'h0044);
+    count += define_differs("RDS_REG_STAT_BUSY", `RDS_REG_STAT_BUSY, 16'h0080);
+    count += define_differs("RDS_REG_STAT_CELLS", `RDS_REG_STAT_CELLS, 16'h0090);
+    count += define_differs("RDS_REG_STAT_JOBS", `RDS_REG_STAT_JOBS, 16'h00A0);
+    count += define_differs("RDS_REG_STAT_PUBLISH_REJECTS", `RDS_REG_STAT_PUBLISH_REJECTS,
+                            16'h00A4);
+    count += define_differs("RDS_REG_STAT_IGNORED", `RDS_REG_STAT_IGNORED, 16'h00A8);
+    count += define_differs("RDS_REG_STAT_TRAPS", `RDS_REG_STAT_TRAPS, 16'h00AC);
+    count += define_differs("RDS_REG_QUEUE", `RDS_REG_QUEUE, 16'h1000);
+    count += define_differs("RDS_REG_QUEUE_STRIDE", `RDS_REG_QUEUE_STRIDE, 16'h0040);
+    count += define_differs("RDS_REG_MATRIX", `RDS_REG_MATRIX, 16'h4000);
+    count += define_differs("RDS_REG_GAPS", `RDS_REG_GAPS, 16'h4400);
+    count += define_differs("RDS_REG_PUBLISH", `RDS_REG_PUBLISH, 16'h4404);
+    count += define_differs("RDS_REG_SET_STATUS", `RDS_REG_SET_STATUS, 16'h4420);
+    count += define_differs("RDS_ID_VALUE", `RDS_ID_VALUE, 32'h5244_5357);
+
+    // Queue offsets
+    count += define_differs("RDS_QREG_DESC_BASE_LO", `RDS_QREG_DESC_BASE_LO, 6'h00);
+    count += define_differs("RDS_QREG_DESC_BASE_HI", `RDS_QREG_DESC_BASE_HI, 6'h04);
+    count += define_differs("RDS_QREG_CPL_BASE_LO", `RDS_QREG_CPL_BASE_LO, 6'h08);
+    count += define_differs("RDS_QREG_CPL_BASE_HI", `RDS_QREG_CPL_BASE_HI, 6'h0C);
+    count += define_differs("RDS_QREG_RING_SIZE", `RDS_QREG_RING_SIZE, 6'h10);
+    count += define_differs("RDS_QREG_DESC_PROD", `RDS_QREG_DESC_PROD, 6'h14);
+    count += define_differs("RDS_QREG_FETCH", `RDS_QREG_FETCH, 6'h18);
+    count += define_differs("RDS_QREG_CPL_PROD", `RDS_QREG_CPL_PROD, 6'h1C);
+    count += define_differs("RDS_QREG_CPL_CONS", `RDS_QREG_CPL_CONS, 6'h20);
+    count += define_differs("RDS_QREG_CTRL", `RDS_QREG_CTRL, 6'h24);
+    count += define_differs("RDS_QREG_STATUS", `RDS_QREG_STATUS, 6'h28);
+    count += define_differs("RDS_QREG_STEER", `RDS_QREG_STEER, 6'h2C);
+    count += define_differs("RDS_QREG_COALESCE", `RDS_QREG_COALESCE, 6'h30);
+    count += define_differs("RDS_QREG_TRAP_INFO", `RDS_QREG_TRAP_INFO, 6'h34);
+    count += define_differs("RDS_QREG_TRAP_POS", `RDS_QREG_TRAP_POS, 6'h38);
+    count += define_differs("RDS_QREG_TRAP_SCORE", `RDS_QREG_TRAP_SCORE, 6'h3C);
+
+    // Field positions, as the mask each one covers
+    probe = '0;
+    probe[`RDS_CONFIG_ARRAYS] = '1;
+    count += define_differs("RDS_CONFIG_ARRAYS", probe, 32'h0000_00FF);
+    probe = '0;
+    probe[`RDS_CONFIG_QUEUES] = '1;
+    count += define_differs("RDS_CONFIG_QUEUES", probe, 32'h0000_FF00);
+    probe = '0;
+    probe[`RDS_CONFIG_SETS] = '1;
+    count += define_differs("RDS_CONFIG_SETS", probe, 32'h00FF_0000);
+    probe = '0;
+    probe[`RDS_CONFIG_TB_DEPTH_LOG2] = '1;
+    count += define_differs("RDS_CONFIG_TB_DEPTH_LOG2", probe, 32'hFF00_0000);
+    probe = '0;
+    probe[`RDS_STATUS_ACTIVE] = '1;
+    probe[`RDS_STATUS_IDLE] = 1'b1;
+    count += define_differs("RDS_STATUS fields", probe, 32'h0000_00F1);
+    probe = '0;
+    probe[`RDS_PART_STATUS_CURRENT] = '1;
+    probe[`RDS_PART_STATUS_PENDING] = 1'b1;
+    probe[`RDS_PART_STATUS_REJECTED] = 1'b1;
+    count += define_differs("RDS_PART_STATUS fields", probe, 32'h0000_0307);
+    probe = '0;
+    probe[`RDS_IRQ_QUEUES] = '1;
+    probe[`RDS_IRQ_RECONF] = 1'b1;
+    count += define_differs("RDS_IRQ fields", probe, 32'h0001_FFFF);
+    probe = '0;
+    probe[`RDS_QRING_SIZE_DESC] = '1;
+    probe[`RDS_QRING_SIZE_CPL] = '1;
+    count += define_differs("RDS_QRING_SIZE fields", probe, 32'h0000_0F0F);
+    probe = '0;
+    probe[`RDS_FETCH_SEQ] = '1;
+    count += define_differs("RDS_FETCH_SEQ", probe, 32'hFFFF_0000);
+    probe = '0;
+    probe[`RDS_QCTRL_ENABLE] = 1'b1;
+    count += define_differs("RDS_QCTRL_ENABLE", probe, 32'h1);
+    probe = '0;
+    probe[`RDS_QCTRL_RESUME] = 1'b1;
+    count += define_differs("RDS_QCTRL_RESUME", probe, 32'h2);
+    probe = '0;
+    probe[`RDS_QCTRL_SKIP] = 1'b1;
+    count += define_differs("RDS_QCTRL_SKIP", probe, 32'h4);
+    probe = '0;
+    probe[`RDS_QCTRL_RESET] = 1'b1;
+    count += define_differs("RDS_QCTRL_RESET", probe, 32'h8);
+    probe = '0;
+    probe[`RDS_QSTATUS_STATE] = '1;
+    probe[`RDS_QSTATUS_PARKED] = 1'b1;
+    probe[`RDS_QSTATUS_PARKED_BAND] = '1;
+    probe[`RDS_QSTATUS_STEER_PENDING] = 1'b1;
+    count += define_differs("RDS_QSTATUS read-only fields", probe, 32'h0000_00F7);
+    probe = '0;
+    probe[`RDS_QSTATUS_IGNORED] = 1'b1;
+    count += define_differs("RDS_QSTATUS_IGNORED", probe, 32'h0000_0100);
+    probe = '0;
+    probe[`RDS_COALESCE_TIMER] = '1;
+    count += define_differs("RDS_COALESCE_TIMER", probe, 32'hFFFF_FF00);
+    probe = '0;
+    probe[`RDS_TRAP_INFO_CAUSE] = '1;
+    probe[`RDS_TRAP_INFO_LAST_OK] = 1'b1;
+    probe[`RDS_TRAP_INFO_RECORD_FAILED] = 1'b1;
+    probe[`RDS_TRAP_INFO_INDEX] = '1;
+    count += define_differs("RDS_TRAP_INFO fields", probe, 32'hFFFF_003F);
+    probe = '0;
+    probe[`RDS_TRAP_POS_SEQ] = '1;
+    count += define_differs("RDS_TRAP_POS_SEQ", probe, 32'hFFFF_0000);
+    probe = '0;
+    probe[`RDS_GAPS_Q1] = '1;
+    probe[`RDS_GAPS_E1] = '1;
+    probe[`RDS_GAPS_Q2] = '1;
+    probe[`RDS_GAPS_E2] = '1;
+    count += define_differs("RDS_GAPS fields", probe, 32'h3F3F_3F3F);
+    probe = '0;
+    probe[`RDS_PUBLISH_SET] = '1;
+    probe[`RDS_PUBLISH_REJECTED] = 1'b1;
+    probe[`RDS_PUBLISH_BUSY] = 1'b1;
+    count += define_differs("RDS_PUBLISH fields", probe, 32'h0000_0307);
+    probe = '0;
+    probe[`RDS_SET_STATUS_COUNT] = '1;
+    probe[`RDS_SET_STATUS_VALID] = 1'b1;
+    probe[`RDS_SET_STATUS_BUSY] = 1'b1;
+    count += define_differs("RDS_SET_STATUS fields", probe, 32'h0000_03FF);
+    return count;
   endfunction
 
   `include "top_tb_axil.svh"
