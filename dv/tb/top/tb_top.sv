@@ -289,6 +289,21 @@ module tb_top;
       "top_irq_coalesce": fork
         test_irq_coalesce();
       join
+      "top_reg_access": fork
+        test_reg_access();
+      join
+      "top_reg_enable": fork
+        test_reg_enable();
+      join
+      "top_reg_same_cycle": fork
+        test_reg_same_cycle();
+      join
+      "top_irq_timer_lowered": fork
+        test_irq_timer_lowered();
+      join
+      "top_reg_staging_reset": fork
+        test_reg_staging_reset();
+      join
       "top_tb_part_2x128": fork
         test_tb_partition(`RDS_PART_2X128);
       join

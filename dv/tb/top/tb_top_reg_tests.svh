@@ -410,3 +410,575 @@
     $display("tb_top: %s: %0d of %0d registers at their reset value", phase, map.size() - wrong,
              map.size());
   endtask
+
+  // Addresses that the map does not list, near and far from the listed ones
+  function automatic void unlisted_addresses(ref logic [15:0] addresses[$]);
+    addresses = '{16'h000C, 16'h0018, 16'h001C, 16'h0028, 16'h003C, 16'h0048, 16'h007C, 16'h00B0,
+                  16'h00FC, 16'h0100, 16'h0110, 16'h0144, 16'h0FFC, 16'h1400, 16'h1414, 16'h1424,
+                  16'h1800, 16'h2000, 16'h2044, 16'h3000, 16'h3FFC, 16'h4408, 16'h440C, 16'h441C,
+                  16'h4440, 16'h4444, 16'h4460, 16'h4800, 16'h4C00, 16'h5000, 16'h5404, 16'h8000,
+                  16'h8010, 16'h8044, 16'h9024, 16'hC400, 16'hFFFC};
+  endfunction
+
+  // Reserved bits, unlisted addresses, read-only writes, and the strobes, protection and low
+  // address bits that a register access ignores
+  task automatic test_reg_access();
+    reg_spec_list map = spec_registers();
+    logic [15:0] unlisted[$];
+    logic [31:0] value;
+    logic [31:0] ignored_before;
+    logic [31:0] expected;
+    longint accepted;
+    longint unsigned slot;
+    job_item job;
+    bit met;
+
+    // Power-up values, whole words
+    if (map_differences() > 0) record_error("register defines differ from the specification");
+    memory.clear();
+    sw.forget_jobs();
+    sw.apply_reset(4);
+    check_map_reset(map, "after power-up");
+    sw.bus.read(`RDS_REG_STAT_IGNORED, ignored_before);
+
+    // Read-write registers keep their listed bits only
+    $display("tb_top: all ones and back into every read-write register");
+    foreach (map[k]) begin
+      if (map[k].writable == 0 || map[k].starts_work) continue;
+      sw.bus.write(map[k].addr, 32'hFFFF_FFFF);
+      expected = map[k].after_write(32'hFFFF_FFFF);
+      sw.bus.check(map[k].addr, 32'hFFFF_FFFF, expected, {map[k].name, " after all ones"});
+      if (map[k].matrix) begin
+        sw.bus.write(map[k].addr, 32'h80BF_40C0);
+        sw.bus.check(map[k].addr, 32'hFFFF_FFFF, map[k].after_write(32'h80BF_40C0),
+                     {map[k].name, " bit 7 from bit 6"});
+      end
+      sw.bus.write(map[k].addr, map[k].reset_value);
+    end
+    check_map_reset(map, "after the read-write registers were restored");
+
+    // Read-only and write-one-to-clear registers ignore a write of all ones at reset
+    $display("tb_top: all ones into every read-only and write-one-to-clear register");
+    foreach (map[k]) if (map[k].writable == 0) sw.bus.write(map[k].addr, 32'hFFFF_FFFF);
+    check_map_reset(map, "after writes to read-only registers");
+
+    // Unlisted addresses read as 0, take no write and alias no register
+    unlisted_addresses(unlisted);
+    $display("tb_top: %0d unlisted addresses", unlisted.size());
+    foreach (unlisted[k]) begin
+      sw.bus.check(unlisted[k], 32'hFFFF_FFFF, 32'h0, $sformatf("unlisted 0x%04h", unlisted[k]));
+      sw.bus.write(unlisted[k], 32'hFFFF_FFFF);
+      sw.bus.check(unlisted[k], 32'hFFFF_FFFF, 32'h0,
+                   $sformatf("unlisted 0x%04h after all ones", unlisted[k]));
+    end
+    check_map_reset(map, "after writes to unlisted addresses");
+    sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, ignored_before,
+                 "STAT_IGNORED after reserved, read-only and unlisted writes");
+    if (irq !== 1'b0) record_error("irq high after writes that must change nothing");
+
+    // Address bits 1:0
+    $display("tb_top: low address bits, strobes and protection");
+    for (int low = 1; low < 4; low++)
+    sw.bus.check(16'h0000 | 16'(low), 32'hFFFF_FFFF, 32'h5244_5357, $sformatf("ID at 0x%04h", low));
+    sw.bus.write(16'h0047, 32'h0001_2345);
+    sw.bus.check(16'h0044, 32'hFFFF_FFFF, 32'h0001_2345, "IRQ_ENABLE written at 0x0047");
+    sw.bus.write(16'h0045, 32'h0);
+    sw.bus.check(16'h0044, 32'hFFFF_FFFF, 32'h0, "IRQ_ENABLE cleared at 0x0045");
+
+    // Strobes and protection
+    sw.bus.write_raw(16'h4400, 32'h2A15_0C03, 4'h1, 3'd0, accepted);
+    sw.bus.check(16'h4400, 32'hFFFF_FFFF, 32'h2A15_0C03, "GAPS written with strobe 4'h1");
+    sw.bus.write_raw(16'h4400, 32'h0102_0304, 4'h0, 3'd0, accepted);
+    sw.bus.check(16'h4400, 32'hFFFF_FFFF, 32'h0102_0304, "GAPS written with no strobe");
+    sw.bus.write_raw(16'h4400, 32'h0, 4'hF, 3'b111, accepted);
+    sw.bus.read_raw(16'h4400, 3'b111, value, accepted);
+    if (value != 32'h0)
+      record_error($sformatf("GAPS through protection 3'b111 reads 0x%08h", value));
+    sw.bus.read_raw(16'h0000, 3'b111, value, accepted);
+    if (value != 32'h5244_5357)
+      record_error($sformatf("ID through protection 3'b111 reads 0x%08h", value));
+
+    // PARTITION takes its code from bits 2:0; REJECTED outlives an accepted change
+    $display("tb_top: PARTITION and PUBLISH with their unlisted bits set");
+    sw.bus.write(16'h0020, 32'h0000_0004);
+    sw.bus.check(16'h0024, 32'hFFFF_FFFF, 32'h0000_0200, "PARTITION code 4 rejected");
+    sw.bus.write(16'h0020, 32'hFFFF_FFFB);
+    sw.bus.check(16'h0020, 32'hFFFF_FFFF, 32'h0000_0003, "PARTITION after 0xFFFFFFFB");
+    sw.bus.poll(16'h0024, 32'hFFFF_FFFF, 32'h0000_0203, 2000, met, value);
+    if (!met)
+      record_error($sformatf("2x128 from 0xFFFFFFFB: PART_STATUS 0x%08h, expected 0x00000203",
+                             value));
+    sw.bus.check(16'h0040, 32'hFFFF_FFFF, 32'h0001_0000, "RECONF after the change");
+    sw.bus.write(16'h0024, 32'h0);
+    sw.bus.check(16'h0024, 32'hFFFF_FFFF, 32'h0000_0203, "REJECTED after a write of 0");
+    sw.bus.write(16'h0024, 32'hFFFF_FDFF);
+    sw.bus.check(16'h0024, 32'hFFFF_FFFF, 32'h0000_0203, "REJECTED after ones on other bits");
+    sw.bus.write(16'h0024, 32'h0000_0200);
+    sw.bus.check(16'h0024, 32'hFFFF_FFFF, 32'h0000_0003, "REJECTED cleared by a write of 1");
+    sw.bus.write(16'h0040, 32'hFFFE_FFFF);
+    sw.bus.check(16'h0040, 32'hFFFF_FFFF, 32'h0001_0000, "RECONF after ones on other bits");
+    sw.bus.write(16'h0040, 32'h0001_0000);
+    sw.bus.check(16'h0040, 32'hFFFF_FFFF, 32'h0, "RECONF cleared by a write of 1");
+    sw.bus.write(16'h0020, 32'hFFFF_FFF8);
+    sw.bus.poll(16'h0024, 32'hFFFF_FFFF, 32'h0, 2000, met, value);
+    if (!met)
+      record_error($sformatf("4x64 from 0xFFFFFFF8: PART_STATUS 0x%08h, expected 0", value));
+    sw.bus.write(16'h0040, 32'h0001_0000);
+
+    // PUBLISH takes its set from bits 2:0
+    sw.stage(sw.dna_set());
+    sw.bus.write(16'h4404, 32'hFFFF_FFF9);
+    sw.bus.check(16'h4404, 32'hFFFF_FDFF, 32'h0000_0001, "PUBLISH after 0xFFFFFFF9");
+    sw.bus.poll(16'h4424, 32'hFFFF_FFFF, 32'h0000_0100, 200, met, value);
+    if (!met)
+      record_error($sformatf("set 1 from 0xFFFFFFF9: SET_STATUS[1] 0x%08h, expected 0x00000100",
+                             value));
+    sw.published[1] = sw.staging_copy();
+    sw.published[1].mirror_to_model(1);
+    sw.set_valid[1] = 1'b1;
+    sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, ignored_before, "STAT_IGNORED at the end");
+
+    // Jobs on the set published through the unlisted bits, one with every reserved
+    // descriptor bit set
+    sw.bus.write(`RDS_REG_CTRL, 32'h1);
+    sw.queue_setup(0, 4, 4, 0);
+    sw.start_pollers();
+    sw.submit(short_dna_job(0, 1, 30, 90));
+    job = short_dna_job(0, 1, 30, 90);
+    job.name = "reserved_bits";
+    sw.enqueue(job, 1'b1);
+    slot = sw.desc_slot(0, job.index);
+    memory.write_byte(slot, memory.read_byte(slot) | 8'h80);
+    memory.write_byte(slot + 1, memory.read_byte(slot + 1) | 8'hF8);
+    for (int k = 44; k < 48; k++) memory.write_byte(slot + k, 8'hFF);
+    for (int k = 60; k < 64; k++) memory.write_byte(slot + k, 8'hFF);
+    sw.expect_job(job);
+    sw.doorbell(0);
+    sw.drain("jobs on set 1");
+    sw.stop_pollers();
+  endtask
+
+  // ENABLE of a CTRL write whose command is ignored, accepted as RESET, or absent
+  task automatic test_reg_enable();
+    localparam int QUEUE = 2;
+    logic [15:0] ctrl = queue_reg(QUEUE, `RDS_QREG_CTRL);
+    logic [15:0] status = queue_reg(QUEUE, `RDS_QREG_STATUS);
+    logic [31:0] count_before;
+
+    sw.bring_up();
+    publish_standard_sets();
+    sw.queue_setup(QUEUE, 4, 4, 2);
+
+    // An ignored command still carries ENABLE, and command bits read as 0
+    $display("tb_top: ENABLE beside ignored commands");
+    expect_ignored(QUEUE, QUEUE_RESUME, `RDS_QSTATE_IDLE, "RESUME with ENABLE clear while running");
+    sw.bus.check(ctrl, 32'hFFFF_FFFF, 32'h0, "CTRL after RESUME with ENABLE clear");
+    expect_ignored(QUEUE, QUEUE_ENABLE | QUEUE_SKIP, `RDS_QSTATE_RUNNING,
+                   "SKIP with ENABLE set while idle");
+    sw.bus.check(ctrl, 32'hFFFF_FFFF, 32'h1, "CTRL after SKIP with ENABLE set");
+    expect_ignored(QUEUE, QUEUE_ENABLE | QUEUE_RESET, `RDS_QSTATE_RUNNING,
+                   "RESET with ENABLE set while running");
+    sw.bus.check(ctrl, 32'hFFFF_FFFF, 32'h1, "CTRL after RESET while running");
+    expect_ignored(QUEUE, QUEUE_SKIP | QUEUE_RESET, `RDS_QSTATE_IDLE,
+                   "SKIP and RESET with ENABLE clear while running");
+    sw.bus.check(ctrl, 32'hFFFF_FFFF, 32'h0, "CTRL after two commands with ENABLE clear");
+
+    // An accepted RESET leaves ENABLE clear, whatever the write holds
+    $display("tb_top: RESET with ENABLE set while idle");
+    sw.bus.read(`RDS_REG_STAT_IGNORED, count_before);
+    queue_command(QUEUE, QUEUE_ENABLE | QUEUE_RESET);
+    forget_queue(QUEUE);
+    sw.bus.check(status, 32'hFFFF_FFFF, `RDS_QSTATE_IDLE, "STATUS after RESET with ENABLE set");
+    sw.bus.check(ctrl, 32'hFFFF_FFFF, 32'h0, "CTRL after RESET with ENABLE set");
+    sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, count_before, "accepted RESET counted");
+
+    // Bits above the commands are no command
+    $display("tb_top: CTRL with its unlisted bits set");
+    queue_command(QUEUE, 32'hFFFF_FFF1);
+    sw.bus.check(status, 32'hFFFF_FFFF, `RDS_QSTATE_RUNNING, "STATUS after 0xFFFFFFF1");
+    sw.bus.check(ctrl, 32'hFFFF_FFFF, 32'h1, "CTRL after 0xFFFFFFF1");
+    queue_command(QUEUE, 32'hFFFF_FFF0);
+    sw.bus.check(status, 32'hFFFF_FFFF, `RDS_QSTATE_IDLE, "STATUS after 0xFFFFFFF0");
+    sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, count_before, "unlisted CTRL bits counted");
+
+    // IGNORED stays set through accepted writes until a write of 1
+    $display("tb_top: IGNORED kept until cleared");
+    queue_command(QUEUE, QUEUE_SKIP);
+    queue_command(QUEUE, QUEUE_ENABLE);
+    sw.bus.check(status, 32'hFFFF_FFFF, QUEUE_IGNORED | `RDS_QSTATE_RUNNING,
+                 "IGNORED after an accepted ENABLE");
+    sw.bus.write(status, 32'h0);
+    sw.bus.check(status, 32'hFFFF_FFFF, QUEUE_IGNORED | `RDS_QSTATE_RUNNING,
+                 "IGNORED after a write of 0");
+    sw.bus.write(status, 32'hFFFF_FEFF);
+    sw.bus.check(status, 32'hFFFF_FFFF, QUEUE_IGNORED | `RDS_QSTATE_RUNNING,
+                 "IGNORED after ones on other bits");
+    sw.bus.write(status, QUEUE_IGNORED);
+    sw.bus.check(status, 32'hFFFF_FFFF, `RDS_QSTATE_RUNNING, "IGNORED cleared by a write of 1");
+
+    // The queue still runs jobs
+    sw.start_pollers();
+    for (int k = 0; k < 3; k++) sw.submit(short_dna_job(QUEUE, 0, 20, 80));
+    sw.drain("queue 2 after the CTRL writes");
+    sw.stop_pollers();
+    sw.check_statistics("ENABLE writes");
+  endtask
+
+  // Write responses and irq by register port cycle, for the same-cycle tests
+  longint last_response_cycle = -1;
+  longint irq_first_high = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_bvalid && m_axi_bready) last_response_cycle = axil.cycle;
+    if (rst_n && irq && irq_first_high < 0) irq_first_high = axil.cycle;
+  end
+
+  // Write and read one register, both accepted in one cycle
+  task automatic write_and_read(logic [15:0] addr, logic [31:0] data, output logic [31:0] seen,
+                                output bit together);
+    longint write_cycle;
+    longint read_cycle;
+    longint start = axil.cycle + 3;
+    fork
+      begin
+        sw.bus.start_in(start);
+        sw.bus.write_at(addr, data, write_cycle);
+      end
+      begin
+        sw.bus.start_in(start);
+        sw.bus.read_at(addr, seen, read_cycle);
+      end
+    join
+    together = write_cycle == read_cycle;
+    if (!together)
+      record_error($sformatf("write at cycle %0d and read at cycle %0d of 0x%04h, not one cycle",
+                             write_cycle, read_cycle, addr));
+  endtask
+
+  // One change of partition with IRQ_STATUS.RECONF read or cleared at a set offset
+  task automatic reconf_trial(int code, int offset, bit clear, output bit pending,
+                              output longint write_cycle, output longint irq_offset);
+    logic [31:0] value;
+    logic [31:0] part_status;
+    longint action_cycle;
+    bit met;
+    irq_first_high = -1;
+    sw.bus.write_at(`RDS_REG_PARTITION, code, write_cycle);
+    sw.bus.start_in(write_cycle + offset);
+    if (clear) sw.bus.write_at(`RDS_REG_IRQ_STATUS, 32'h1_0000, action_cycle);
+    else sw.bus.read_at(`RDS_REG_IRQ_STATUS, value, action_cycle);
+    if (action_cycle != write_cycle + offset)
+      record_error($sformatf("RECONF trial: access at offset %0d, wanted %0d",
+                             action_cycle - write_cycle, offset));
+    sw.bus.poll(`RDS_REG_PART_STATUS, 32'h107, code, 2000, met, part_status);
+    if (!met)
+      record_error($sformatf("partition %0d not in force: PART_STATUS 0x%03h", code, part_status));
+    repeat (4) @(posedge clk);
+    if (clear) sw.bus.read(`RDS_REG_IRQ_STATUS, value);
+    pending = value[16];
+    irq_offset = irq_first_high < 0 ? -1 : irq_first_high - write_cycle;
+    sw.bus.write(`RDS_REG_IRQ_STATUS, 32'h1_0000);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // One completion of queue 0 with its pending bit read or cleared at a set offset
+  task automatic timer_trial(int offset, bit clear, output bit pending, output longint response,
+                             output longint irq_offset);
+    logic [31:0] value;
+    longint action_cycle;
+    longint start;
+    irq_first_high = -1;
+    last_response_cycle = -1;
+    sw.submit(short_dna_job(0, 0, 20, 40));
+    start = axil.cycle;
+    while (last_response_cycle < 0 && axil.cycle - start < 20000) @(posedge clk);
+    response = last_response_cycle;
+    if (response < 0) begin
+      record_error("timer trial: no completion record written");
+      pending = 1'b0;
+      irq_offset = -1;
+      return;
+    end
+    sw.bus.start_in(response + offset);
+    if (clear) sw.bus.write_at(`RDS_REG_IRQ_STATUS, 32'h1, action_cycle);
+    else sw.bus.read_at(`RDS_REG_IRQ_STATUS, value, action_cycle);
+    if (action_cycle != response + offset)
+      record_error($sformatf("timer trial: access at offset %0d, wanted %0d",
+                             action_cycle - response, offset));
+    repeat (8) @(posedge clk);
+    if (clear) sw.bus.read(`RDS_REG_IRQ_STATUS, value);
+    pending = value[0];
+    irq_offset = irq_first_high < 0 ? -1 : irq_first_high - response;
+    sw.consume(0);
+    sw.bus.write(`RDS_REG_IRQ_STATUS, 32'h1);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // First offset at which a read sees the bit, from reads swept over offsets
+  function automatic int first_set(bit seen[int], string what);
+    int first = -1;
+    foreach (seen[offset]) if (seen[offset] && first < 0) first = offset;
+    foreach (seen[offset])
+    if (seen[offset] != (first >= 0 && offset >= first))
+      record_error($sformatf("%s: reads over the offsets do not step once from clear to set",
+                             what));
+    return first;
+  endfunction
+
+  // Requests that meet on one register in one cycle
+  task automatic test_reg_same_cycle();
+    localparam int TIMER = 40;
+    logic [31:0] value;
+    logic [31:0] ignored_before;
+    bit together;
+    bit pending;
+    bit seen[int];
+    bit same_cycle_met;
+    longint write_cycle;
+    longint irq_offset;
+    int set_offset;
+    int first_offset;
+    int code;
+
+    sw.bring_up();
+    sw.stage(sw.dna_set());
+    sw.publish(0);
+    sw.queue_setup(0, 4, 4, 0);
+
+    // A read beside a write of the same register returns the old value
+    $display("tb_top: read and write of one register in one cycle");
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h0_5555);
+    write_and_read(`RDS_REG_IRQ_ENABLE, 32'h1_AAAA, value, together);
+    if (together && value != 32'h0_5555)
+      record_error($sformatf("IRQ_ENABLE read beside its write: 0x%08h, expected 0x00005555",
+                             value));
+    sw.bus.check(`RDS_REG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h1_AAAA, "IRQ_ENABLE after the write");
+    sw.bus.write(queue_reg(0, `RDS_QREG_COALESCE), 32'h0000_0301);
+    write_and_read(queue_reg(0, `RDS_QREG_COALESCE), 32'h0000_0502, value, together);
+    if (together && value != 32'h0000_0301)
+      record_error($sformatf("COALESCE read beside its write: 0x%08h, expected 0x00000301", value));
+    sw.bus.check(queue_reg(0, `RDS_QREG_COALESCE), 32'hFFFF_FFFF, 32'h0000_0502,
+                 "COALESCE after the write");
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h0);
+
+    // STAT_IGNORED read in the cycle of the ignored command that increments it
+    $display("tb_top: STAT_IGNORED read beside an ignored command");
+    sw.bus.read(`RDS_REG_STAT_IGNORED, ignored_before);
+    begin
+      longint command_cycle;
+      longint read_cycle;
+      longint start = axil.cycle + 3;
+      fork
+        begin
+          sw.bus.start_in(start);
+          sw.bus.write_at(queue_reg(1, `RDS_QREG_CTRL), QUEUE_RESUME | QUEUE_SKIP, command_cycle);
+        end
+        begin
+          sw.bus.start_in(start);
+          sw.bus.read_at(`RDS_REG_STAT_IGNORED, value, read_cycle);
+        end
+      join
+      if (command_cycle != read_cycle)
+        record_error($sformatf("ignored command at cycle %0d and STAT_IGNORED read at %0d",
+                               command_cycle, read_cycle));
+      else if (value != ignored_before)
+        record_error($sformatf("STAT_IGNORED read beside its increment: %0d, expected %0d", value,
+                               ignored_before));
+    end
+    sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, ignored_before + 1, "increment kept");
+    sw.bus.write(queue_reg(1, `RDS_QREG_STATUS), QUEUE_IGNORED);
+
+    // IRQ_STATUS.RECONF: find the cycle it is set, then clear it around that cycle
+    $display("tb_top: IRQ_STATUS.RECONF against a write of 1");
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h1_0000);
+    code = `RDS_PART_2X128;
+    for (int offset = 2; offset < 14; offset++) begin
+      reconf_trial(code, offset, 1'b0, pending, write_cycle, irq_offset);
+      seen[offset] = pending;
+      code = (code == `RDS_PART_2X128) ? `RDS_PART_4X64 : `RDS_PART_2X128;
+    end
+    set_offset = first_set(seen, "RECONF");
+    $display("tb_top: RECONF reads set from %0d cycles after the PARTITION write", set_offset);
+    if (set_offset < 3) begin
+      record_error($sformatf("RECONF set %0d cycles after the write, too early to clear beside",
+                             set_offset));
+    end else begin
+      same_cycle_met = 1'b0;
+      first_offset = set_offset > 3 ? set_offset - 2 : 2;
+      for (int offset = first_offset; offset <= set_offset + 1; offset++) begin
+        reconf_trial(code, offset, 1'b1, pending, write_cycle, irq_offset);
+        code = (code == `RDS_PART_2X128) ? `RDS_PART_4X64 : `RDS_PART_2X128;
+        $display("tb_top: RECONF cleared %0d cycles after the write: %s, irq first high at %0d",
+                 offset, pending ? "set" : "clear", irq_offset);
+        if (pending != (offset < set_offset))
+          record_error($sformatf("RECONF cleared %0d cycles after the write, set at %0d: bit %s",
+                                 offset, set_offset, pending ? "set" : "clear"));
+        if (offset == set_offset - 1) same_cycle_met = 1'b1;
+        if (offset < set_offset && irq_offset != set_offset + 1)
+          record_error($sformatf("irq first high %0d cycles after the write, expected %0d",
+                                 irq_offset, set_offset + 1));
+      end
+      if (!same_cycle_met) record_error("RECONF: no clear in the cycle the bit is set");
+    end
+    if (code == `RDS_PART_4X64) reconf_trial(code, 4, 1'b0, pending, write_cycle, irq_offset);
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h0);
+
+    // Queue 0 pending bit from the coalescing timer, the same way
+    $display("tb_top: queue pending bit from a %0d-cycle timer against a write of 1", TIMER);
+    sw.bus.write(queue_reg(0, `RDS_QREG_COALESCE), TIMER << 8);
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h1);
+    seen.delete();
+    for (int offset = TIMER - 2; offset < TIMER + 8; offset++) begin
+      longint response;
+      timer_trial(offset, 1'b0, pending, response, irq_offset);
+      seen[offset] = pending;
+    end
+    set_offset = first_set(seen, "timer");
+    $display("tb_top: queue 0 pending reads set from %0d cycles after the record's response",
+             set_offset);
+    if (set_offset < 0) begin
+      record_error("timer: the pending bit never read set");
+    end else begin
+      for (int offset = set_offset - 2; offset <= set_offset + 1; offset++) begin
+        longint response;
+        timer_trial(offset, 1'b1, pending, response, irq_offset);
+        $display("tb_top: queue 0 pending cleared %0d cycles after the response: %s, irq at %0d",
+                 offset, pending ? "set" : "clear", irq_offset);
+        if (pending != (offset < set_offset))
+          record_error($sformatf("queue 0 pending cleared at %0d, set at %0d: bit %s", offset,
+                                 set_offset, pending ? "set" : "clear"));
+        if (offset < set_offset && irq_offset != set_offset + 1)
+          record_error($sformatf("irq first high %0d cycles after the response, expected %0d",
+                                 irq_offset, set_offset + 1));
+      end
+    end
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h0);
+    sw.check_statistics("same-cycle requests");
+  endtask
+
+  // Wait for the completion record response of one job on queue 0
+  task automatic one_response(output longint response);
+    longint start;
+    irq_first_high = -1;
+    last_response_cycle = -1;
+    sw.submit(short_dna_job(0, 0, 20, 40));
+    start = axil.cycle;
+    while (last_response_cycle < 0 && axil.cycle - start < 20000) @(posedge clk);
+    response = last_response_cycle;
+    if (response < 0) record_error("no completion record written");
+  endtask
+
+  // COALESCE.TIMER written below and above the cycles the timer has already run
+  task automatic test_irq_timer_lowered();
+    localparam int LONG_TIMER = 3000;
+    localparam int WRITE_AFTER = 400;
+    logic [31:0] value;
+    longint response;
+    longint write_cycle;
+    longint read_cycle;
+    bit met;
+
+    sw.bring_up();
+    sw.stage(sw.dna_set());
+    sw.publish(0);
+    sw.queue_setup(0, 4, 4, 0);
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h1);
+
+    // Lowered below the cycles run: pending in the cycle after the write
+    $display("tb_top: timer %0d lowered to 100 after %0d cycles", LONG_TIMER, WRITE_AFTER);
+    sw.bus.write(queue_reg(0, `RDS_QREG_COALESCE), LONG_TIMER << 8);
+    one_response(response);
+    sw.bus.start_in(response + WRITE_AFTER);
+    sw.bus.check(`RDS_REG_IRQ_STATUS, 32'h1, 32'h0, "pending before the lower timer");
+    sw.bus.write_at(queue_reg(0, `RDS_QREG_COALESCE), 100 << 8, write_cycle);
+    sw.bus.start_in(write_cycle + 2);
+    sw.bus.read_at(`RDS_REG_IRQ_STATUS, value, read_cycle);
+    $display("tb_top: IRQ_STATUS 0x%05h %0d cycles after the write of the lower timer", value,
+             read_cycle - write_cycle);
+    if (!value[0]) begin
+      record_error($sformatf("timer below the cycles run: no pending bit %0d cycles after writing",
+                             read_cycle - write_cycle));
+      sw.bus.poll(`RDS_REG_IRQ_STATUS, 32'h1, 32'h1, LONG_TIMER + 200, met, value);
+      $display("tb_top: pending bit %s %0d cycles after the record's response",
+               met ? "seen" : "still clear", axil.cycle - response);
+    end
+    repeat (4) @(posedge clk);
+    if (irq_first_high < 0 || irq_first_high > write_cycle + 3)
+      record_error($sformatf("irq first high at %0d, write of the lower timer at %0d",
+                             irq_first_high, write_cycle));
+    sw.consume(0);
+    sw.bus.write(`RDS_REG_IRQ_STATUS, 32'h1);
+
+    // Raised above the cycles run: pending when the new value is reached, timed from the record
+    $display("tb_top: timer %0d changed to 1000 after %0d cycles", LONG_TIMER, WRITE_AFTER);
+    sw.bus.write(queue_reg(0, `RDS_QREG_COALESCE), LONG_TIMER << 8);
+    one_response(response);
+    sw.bus.start_in(response + WRITE_AFTER);
+    sw.bus.write_at(queue_reg(0, `RDS_QREG_COALESCE), 1000 << 8, write_cycle);
+    while (irq_first_high < 0 && axil.cycle - response < LONG_TIMER + 200) @(posedge clk);
+    $display("tb_top: irq first high %0d cycles after the record's response",
+             irq_first_high < 0 ? -1 : irq_first_high - response);
+    if (irq_first_high < 0 || irq_first_high - response < 1001 || irq_first_high - response > 1003)
+      record_error($sformatf("timer changed to 1000: irq first high %0d after the response, %s",
+                             irq_first_high < 0 ? -1 : irq_first_high - response,
+                             "expected 1001 to 1003"));
+    sw.consume(0);
+    sw.bus.write(`RDS_REG_IRQ_STATUS, 32'h1);
+    sw.bus.write(`RDS_REG_IRQ_ENABLE, 32'h0);
+    sw.check_statistics("timer writes");
+  endtask
+
+  // Count the staging words away from their reset value of 0, and report them as one error
+  task automatic check_staging_zero(string phase);
+    logic [31:0] value;
+    logic [15:0] first_addr = 16'h0;
+    logic [31:0] first_value = 32'h0;
+    int wrong = 0;
+    for (int k = 0; k <= 256; k++) begin
+      logic [15:0] addr = 16'h4000 + 16'(4 * k);
+      sw.bus.read(addr, value);
+      if (value != 0) begin
+        if (wrong == 0) begin
+          first_addr = addr;
+          first_value = value;
+        end
+        wrong++;
+      end
+    end
+    $display("tb_top: %s: %0d of 257 staging words nonzero", phase, wrong);
+    if (wrong > 0)
+      record_error($sformatf("%s: %0d of 257 staging words nonzero, first 0x%04h reads 0x%08h",
+                             phase, wrong, first_addr, first_value));
+  endtask
+
+  // The staging area after a reset that follows writes to it
+  task automatic test_reg_staging_reset();
+    param_set contents = new();
+
+    // Power-up, then random contents staged and a reset
+    memory.clear();
+    sw.forget_jobs();
+    sw.apply_reset(4);
+    check_staging_zero("after power-up");
+    contents.random_fill(rng);
+    sw.stage(contents);
+    sw.apply_reset(2);
+    check_staging_zero("after staging and a reset");
+
+    // The same after a publish of the staged contents
+    sw.bring_up();
+    sw.stage(sw.dna_set());
+    sw.publish(0);
+    sw.apply_reset(2);
+    check_staging_zero("after a publish and a reset");
+
+    // A job, so that the block is seen working after the resets
+    sw.bring_up();
+    sw.stage(sw.dna_set());
+    sw.publish(0);
+    sw.queue_setup(0, 4, 4, 0);
+    sw.start_pollers();
+    sw.submit(short_dna_job(0, 0, 30, 90));
+    sw.drain("job after the staging resets");
+    sw.stop_pollers();
+  endtask
