@@ -156,6 +156,113 @@ The corner cases of the requirements run in these tests.
        row 1, in every mode and width
      - top_lane_edges
 
+Register interface
+~~~~~~~~~~~~~~~~~~
+
+The register tables, access rules and meeting rules of the chapter Interface
+were read against the software header (``sw/include/rds_regs.h``), the
+top-level testbench's map and register tests, and the header check of the
+model. Every address, field position and code agrees between the three. The
+findings below are gaps in the specification or in the checks, and one place
+where the RTL differs from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Item
+     - Where it differed
+     - Mend
+   * - bits that a register table does not list
+     - read value and write effect not stated (only ring base bits 5:0), and
+       the reset checks masked them out
+     - rule in Register port (read as 0, writes ignored and not counted),
+       whole-word reads of every register but the matrix in
+       ``top_reset_values``, all ones in ``top_reg_access``
+   * - writes to unlisted addresses and read-only registers
+     - stated, but only three unlisted reads were tested
+     - ``top_reg_access`` writes 37 unlisted addresses (queue 16 and other
+       aliases included) and every read-only register, then reads the whole
+       map and STAT_IGNORED
+   * - address bits 1:0, ``s_axil_wstrb``, ``s_axil_awprot`` and
+       ``s_axil_arprot`` ignored
+     - stated, untested, because the testbench drove full strobes and no
+       protection
+     - strobe and protection inputs in the testbench's register master,
+       ``top_reg_access``
+   * - W1C bits
+     - "kept until written with 1" stated for IRQ_STATUS alone, so whether an
+       accepted write clears PART_STATUS.REJECTED or STATUS.IGNORED was open
+     - W1C meaning in the access table, checked in ``top_reg_access`` and
+       ``top_reg_enable``
+   * - W1C write in the cycle the block sets the bit, read and write of one
+       register in one cycle, counter read beside its increment
+     - stated, untested
+     - ``top_reg_same_cycle`` (IRQ_STATUS.RECONF and a queue's pending bit,
+       the write swept over the set cycle)
+   * - reset of CTRL.RESUME, SKIP and RESET
+     - blank in the table
+     - 0
+   * - PUBLISH.SET after a rejected publish
+     - "the set of the last publish" was ambiguous, and ``top_publish``
+       expected the rejected set
+     - stated as the last write, accepted or rejected
+   * - ENABLE in a CTRL write whose command is ignored, or is an accepted
+       RESET
+     - stated for two command bits only
+     - rule in Queue states and commands, ``top_reg_enable``
+   * - COALESCE.COUNT written at or below the count reached
+     - not stated, and ``top_irq_coalesce`` accepted either outcome
+     - pending with the next record, ``top_irq_coalesce`` fails on an
+       earlier interrupt
+   * - COALESCE.TIMER written below or above the cycles already run
+     - not stated
+     - pending in the cycle after the write, or at the new value,
+       ``top_irq_timer_lowered``
+   * - DESC_PROD and CPL_CONS limits
+     - given as rules for you, with no word on whether the block checks them
+     - stated that it does not. Not tested
+   * - MATRIX reset value
+     - stated as 0 but never read. After a reset that follows writes to the
+       staging area, every MATRIX word keeps the value written (GAPS reads
+       0)
+     - ``top_reg_staging_reset``, which fails and is listed as a known
+       issue
+   * - reserved descriptor bits
+     - stated as ignored, untested
+     - a job with every reserved bit set in ``top_reg_access``
+   * - header fields
+     - no field for ring base bits 31:6, the 16-bit indices, the matrix entry
+       or the completion record's QUEUE, no nonzero reset value, and a
+       traceback depth that holds for the full build only
+     - added
+   * - model's header check
+     - compared only the descriptor and completion record layouts
+     - also every register address, field mask, code and nonzero reset value
+       against the chapter's numbers
+   * - testbench register map
+     - taken from the RTL's own defines, so a wrong define would move the RTL
+       and the testbench together
+     - the specification's map with literal addresses in the testbench
+       package, used by the reset and access tests, and every define compared
+       with it
+   * - completion record compare
+     - START_I and START_J were folded with bytes 56 to 63 into one reserved
+       bit, so a wrong start cell, or a reserved byte set beside a nonzero
+       start cell, passed
+     - START_I and START_J compared as fields, and the reserved check covers
+       bytes 56 to 63 alone
+
+The tests were run in the simulator alone: ``model_selftest``,
+``top_reset_values``, ``top_one_queue``, ``top_irq_coalesce``,
+``top_publish``, ``top_tb_directed``, ``top_random_16q_tb`` and the new
+``top_reg_access``, ``top_reg_enable``, ``top_reg_same_cycle`` and
+``top_irq_timer_lowered`` pass, and ``top_reg_staging_reset`` fails as above.
+None of them was run in Verilator for this change, which was only linted
+there. No test covers a COALESCE write in the cycle in which a record becomes
+visible, and the interface chapter does not say which threshold that record
+meets.
+
 Simulators
 ----------
 
