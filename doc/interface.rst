@@ -658,7 +658,7 @@ Profile staging and parameter sets
      - 31:0
      - MATRIX
      - RW
-     - 0
+     - none
      - entries ``(a, b)`` to ``(a, b+3)`` for ``b`` a multiple of 4, entry
        ``(a, b+k)`` in byte ``k``
    * - ``0x4400``
@@ -1223,6 +1223,11 @@ stays set until the last row is written, at most 40 cycles after the accepted
 write. A dispatch that names a busy set waits until BUSY clears and then
 acquires the new contents. The staging
 area keeps its contents, so you can publish it to another set next.
+
+The staging matrix is RAM, so a reset leaves its words as they were, and
+after power-up they are undefined until you write them. A reset clears GAPS.
+After a reset you must write every MATRIX word of a set before you publish
+it.
 
 A set's SET_STATUS.COUNT rises at each dispatch that acquires it and falls
 when a job that holds it releases it. That happens at the OKAY or error

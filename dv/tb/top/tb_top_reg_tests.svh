@@ -929,48 +929,54 @@
   endtask
 
   // Count the staging words away from their reset value of 0, and report them as one error
-  task automatic check_staging_zero(string phase);
+  task automatic check_staging_kept(param_set contents, string phase);
     logic [31:0] value;
+    logic [31:0] expected;
     logic [15:0] first_addr = 16'h0;
     logic [31:0] first_value = 32'h0;
+    logic [31:0] first_expected = 32'h0;
     int wrong = 0;
-    for (int k = 0; k <= 256; k++) begin
-      logic [15:0] addr = 16'h4000 + 16'(4 * k);
+    for (int a = 0; a < ALPHA; a++)
+    for (int b = 0; b < ALPHA; b += 4) begin
+      logic [15:0] addr = `RDS_REG_MATRIX + 16'(32 * a + b);
+      for (int k = 0; k < 4; k++) expected[8*k+:8] = 8'(contents.sub[a][b+k]);
       sw.bus.read(addr, value);
-      if (value != 0) begin
+      if (value != expected) begin
         if (wrong == 0) begin
           first_addr = addr;
           first_value = value;
+          first_expected = expected;
         end
         wrong++;
       end
     end
-    $display("tb_top: %s: %0d of 257 staging words nonzero", phase, wrong);
+    $display("tb_top: %s: %0d of 256 matrix words differ from the staged words", phase, wrong);
     if (wrong > 0)
-      record_error($sformatf("%s: %0d of 257 staging words nonzero, first 0x%04h reads 0x%08h",
-                             phase, wrong, first_addr, first_value));
+      record_error($sformatf("%s: %0d of 256 matrix words differ, first 0x%04h reads 0x%08h, expected 0x%08h",
+                             phase, wrong, first_addr, first_value, first_expected));
+    sw.bus.check(`RDS_REG_GAPS, 32'hFFFF_FFFF, 32'h0, {phase, " GAPS"});
   endtask
 
   // The staging area after a reset that follows writes to it
+  // The matrix is RAM, which a reset leaves as it is, and GAPS is a register that a reset clears.
   task automatic test_reg_staging_reset();
     param_set contents = new();
 
-    // Power-up, then random contents staged and a reset
+    // Random contents staged, then a reset
     memory.clear();
     sw.forget_jobs();
     sw.apply_reset(4);
-    check_staging_zero("after power-up");
     contents.random_fill(rng);
     sw.stage(contents);
     sw.apply_reset(2);
-    check_staging_zero("after staging and a reset");
+    check_staging_kept(contents, "after staging and a reset");
 
     // The same after a publish of the staged contents
     sw.bring_up();
     sw.stage(sw.dna_set());
     sw.publish(0);
     sw.apply_reset(2);
-    check_staging_zero("after a publish and a reset");
+    check_staging_kept(sw.dna_set(), "after a publish and a reset");
 
     // A job, so that the block is seen working after the resets
     sw.bring_up();
