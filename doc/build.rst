@@ -12,8 +12,9 @@ Targets
 =====================  =============================================================================
 Target                 What it does
 =====================  =============================================================================
-``make ci``            ``lint``, the tests of ``test`` in both engines with coverage and ``formal``
-                       (side by side), ``elab`` and ``mutants``, as continuous integration runs them
+``make ci``            ``lint``, the tests of ``test`` with coverage and the proofs of ``formal-ci``
+                       in one pool of workers, ``elab`` and ``mutants``, as continuous integration
+                       runs them
 ``make lint``          Verilator ``--lint-only -Wall`` and slang on every file list ``rtl/*.f``,
                        read as Verilog-2005
 ``make test``          every ``sim`` and ``c`` test of the test list
@@ -38,8 +39,8 @@ Target                 What it does
 ``make clean``         removes ``build/``
 =====================  =============================================================================
 
-``make ci`` runs all five of its targets (lint, the tests, ``formal-ci``, the design check and the
-mutants) even when one fails, so that you see every failure at once. ``JOBS`` sets how many tests
+``make ci`` runs all of its steps (lint, the tests and proofs, the design check and the mutants)
+even when one fails, so that you see every failure at once. ``JOBS`` sets how many tests and proofs
 run at a time (all cores by default). ``RTL_DIR`` points the lint and design check at another
 folder, which you can use to try the flow on a scratch design.
 
@@ -87,6 +88,28 @@ folder ``build/tests/NAME`` with its log. A failing test prints the end of its l
 wall-clock limit is 900 s, and a test that reaches it fails. The run ends with the line
 ``N passed, N failed``.
 
+Every verdict line gives the wall-clock time of each part of the test and the CPU time of all of
+them, for example ``PASS  core_directed  (simulator 21.3 s, verilator 4.1 s, 24 s of CPU)``.
+``--times FILE`` writes the same figures as a table, one line for each part, and ``make ci`` writes
+``build/times-ci.txt``.
+
+Scheduling
+~~~~~~~~~~
+
+One run of the runner takes the tests and proofs of all the kinds it is given on ``--jobs``
+workers. Each worker always starts the costliest part that is ready. The Verilator build of each
+testbench comes first, because the Verilator parts of its tests wait for it, and it compiles with
+half as many jobs as there are workers. Then come the other parts in the order of the CPU seconds
+that ``dv/tests/times.tsv`` gives them, and a part that the table does not name is placed by its
+time-out. ``dv/tests/times.tsv`` is a table that ``--times`` wrote in an earlier run of ``make
+ci``. Refresh it the same way when the tests change much (``cp build/times-ci.txt
+dv/tests/times.tsv``). It only sets the order, never a verdict.
+
+The time-outs of the test list hold on 4 or more workers. On fewer, every time-out, and the
+limit of a Verilator build, is multiplied by 4 divided by the number of workers, because a build
+then compiles on one job and ``top_tb_reduced_store`` runs its own two workers beside the others.
+``--timeout-scale`` sets the factor.
+
 A test that also runs in Verilator uses one model built for its testbench, with a limit of 1,800 s
 (``--build-timeout``). The model's C++ is compiled at the optimization levels that the Simulators
 section of the Verification guide gives. ``VERILATOR_OPT_FAST``, ``VERILATOR_OPT_SLOW`` and
@@ -103,11 +126,12 @@ To run some tests alone::
 Coverage
 --------
 
-``make ci`` runs every ``sim`` test in the simulator and in Verilator. The Verilator models are
-built with line, branch and user coverage, and each Verilator run writes its counts. The simulator
-runs start at once, and the Verilator runs of a testbench are queued as soon as its model is built,
-so that no worker waits for a build. A test passes when it passes in both. ``make coverage`` runs the same
-tests in Verilator alone.
+``make ci`` runs every ``sim`` test in the engines that its ``engines=`` option names, as ``make
+test`` does. The test list's header says which tests run where. The Verilator models are built with
+line, branch and user coverage, and each Verilator run writes its counts. The simulator runs start
+at once, and the Verilator runs of a testbench are queued as soon as its model is built, so that no
+worker waits for a build. A test passes when it passes in every engine it names. ``make coverage``
+runs every ``sim`` test in Verilator alone.
 
 At the end of the run the counts are merged, and one line is printed for each figure::
 

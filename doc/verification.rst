@@ -271,12 +271,24 @@ meets.
 Simulators
 ----------
 
-Every ``sim`` test runs in the simulator. ``make ci`` also runs every ``sim``
-test in Verilator, with coverage (Coverage below). In ``make test``, a line of
-the test list with ``engines=simulator,verilator`` also runs the test in
-Verilator once the simulator has passed it, and ``make coverage`` runs every
-``sim`` test in Verilator alone. ``make mutants`` runs its tests in the
-simulator alone, because a kill needs only one engine.
+Each ``sim`` test runs in the engines that its line of the test list names,
+in ``make ci`` as in ``make test``, and every test runs in at least one. The
+tests of the PE, read DMA, traceback unit and core testbenches run in both
+the simulator and Verilator, because they are short. A top-level test runs in
+Verilator, whose runs measure coverage (Coverage below) and take about a
+third of the simulator's CPU time for the same test. It also runs in the
+simulator when it is one of these:
+
+- a test of resets, random initial state or registers, which the simulator
+  runs with four-state values
+- the test that catches a mutant, because ``make mutants`` runs its tests in
+  the simulator alone, and a kill means something only where the test passes
+  there on the RTL as it is
+- one of the basic flows: one queue, 16 queues, a full ring, a doorbell race,
+  each trap cause of the first trap tests, the flush, a publish and a
+  partition change without loss
+
+``make coverage`` runs every ``sim`` test in Verilator alone.
 
 The runner builds one Verilator model for each testbench, that is for each
 file list, top and set of C sources. It starts these builds at the beginning
@@ -294,29 +306,10 @@ The runner compiles the evaluation code of every model at ``-O1`` and its
 constructors and initial code at ``-O0``, through the make variables
 ``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` (``-O1``) of Verilator's build.
 ``VERILATOR_OPT_FAST``, ``VERILATOR_OPT_SLOW`` and ``VERILATOR_OPT_GLOBAL`` in
-the environment override them. Verilator and the C++ compiles both run on as
-many jobs as the machine has cores. The models of ``make test`` are built
-without coverage and without ``--trace``, and those of ``make ci`` and ``make
-coverage`` with coverage.
-
-In ``make test``, these tests run in both engines:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Testbench
-     - Tests
-   * - PE
-     - ``pe_random``
-   * - Read DMA
-     - ``rdma_quiet_harbour``, ``rdma_slow_tide``, ``rdma_full_sail``
-   * - Alignment core
-     - ``core_random_64``, ``core_directed``, ``core_random_init``
-   * - Top level
-     - ``top_one_queue``, ``top_random_16q``, ``top_random_init``
-   * - Traceback units
-     - ``tbstore_*``, ``tbeng_*``
+the environment override them. Verilator and the C++ compiles of one build
+run on half as many jobs as the run has workers. The models of ``make test``
+are built without coverage and without ``--trace``, and those of ``make ci``
+and ``make coverage`` with coverage.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
