@@ -496,8 +496,9 @@ class Scheduler:
 # jobs and a test that nests a run of its own has fewer cores, so every time-out grows.
 TIMEOUT_WORKERS = 4
 
-# A Verilator build goes ahead of every test, because the Verilator parts of its tests wait for it
-BUILD_COST = math.inf
+# A Verilator build goes ahead of every test, because the Verilator parts of its tests wait for it,
+# and the build with the most waiting behind it goes first
+BUILD_COST = 1e9
 
 
 def read_costs(path):
@@ -777,7 +778,8 @@ def main():
                 submit(test, ["verilator"], "test.log" if test.engines[0] == "verilator" else "verilator.log")
 
     for tests in benches.values():
-        scheduler.submit(BUILD_COST, functools.partial(build_then_queue, tests))
+        waiting = sum(costs.get((test.name, "verilator"), default_cost(test, settings)) for test in tests)
+        scheduler.submit(BUILD_COST + waiting, functools.partial(build_then_queue, tests))
 
     # Report each test once all its parts are in
     passed = 0
