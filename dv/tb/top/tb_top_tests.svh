@@ -508,11 +508,34 @@
     end
   endtask
 
+  // Traceback depth from the CONFIG read of bring-up, taken at the register port. A read of
+  // its own would shift the memory model's random ready pattern and change the random run.
+  int config_depth = 0;
+  logic [15:0] config_read_addr = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axil.rvalid && axil.rready && config_read_addr == `RDS_REG_CONFIG)
+        config_depth = 1 << axil.rdata[`RDS_CONFIG_TB_DEPTH_LOG2];
+      if (axil.arvalid && axil.arready) config_read_addr = axil.araddr;
+    end
+  end
+
   // Random jobs over 16 queues and 4 arrays
   task automatic test_random_16q();
     int count = jobs_wanted > 0 ? jobs_wanted : 6;
     int longest = max_len > 0 ? max_len : 300;
     sw.bring_up();
+
+    // Keep traceback jobs within the store, so that none traps with TB_DEPTH
+    if (tb_percent > 0) begin
+      if (config_depth == 0) record_error("no CONFIG read seen at bring-up");
+      else if (longest > config_depth / 2) begin
+        longest = config_depth / 2;
+        $display("tb_top: sequences of at most %0d residues, so that every job fits the store",
+                 longest);
+      end
+    end
     publish_standard_sets();
     for (int q = 0; q < QUEUES; q++) sw.queue_setup(q, rng.range(2, 5), rng.range(1, 4), q % ARRAYS);
     sw.start_pollers();
