@@ -465,7 +465,9 @@
   task automatic test_tb_result_overflow();
     job_item job;
     int records;
+    int depth;
     sw.bring_up();
+    read_depth(depth);
     sw.stage(sw.dna_set());
     sw.publish(0);
     sw.stage(sw.protein_set());
@@ -477,7 +479,7 @@
 
     // DNA global job one record short, then SKIP
     $display("tb_top: result buffer one record short, skipped");
-    job = paired_job(0, "one_short", `RDS_MODE_GLOBAL, 0, 300, 320, 8);
+    job = stored_job(depth, 0, "one_short", `RDS_MODE_GLOBAL, 0, 300, 320, 8);
     records = full_record_count(job);
     if (records < 2) record_error($sformatf("%s has %0d records", job.describe(), records));
     sw.add_traceback(job, 4 * (records - 1));
@@ -495,7 +497,7 @@
 
     // The same shape with a buffer that holds every record
     $display("tb_top: result buffer of exactly the records");
-    job = paired_job(0, "exact_fit", `RDS_MODE_EXTEND, 0, 300, 300, 8);
+    job = stored_job(depth, 0, "exact_fit", `RDS_MODE_EXTEND, 0, 300, 300, 8);
     records = full_record_count(job);
     sw.add_traceback(job, 4 * records);
     sw.submit(job);
@@ -507,7 +509,7 @@
 
     // Protein local job on array 2 one record short, given a larger buffer and resumed
     $display("tb_top: result buffer one record short, enlarged and resumed");
-    job = paired_job(2, "short_resumed", `RDS_MODE_LOCAL, 1, 250, 260, 10);
+    job = stored_job(depth, 2, "short_resumed", `RDS_MODE_LOCAL, 1, 250, 260, 10);
     records = full_record_count(job);
     if (records < 2) record_error($sformatf("%s has %0d records", job.describe(), records));
     sw.add_traceback(job, 4 * (records - 1));
