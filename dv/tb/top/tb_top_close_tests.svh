@@ -924,16 +924,16 @@
   endtask
 
   // TB_DEPTH behind an older traceback job of the queue. The store holds the rows of both jobs,
-  // so the younger job reaches anti-diagonal 8,192 only after the older walk has read every row.
+  // so the younger job reaches the end of the store only after the older walk has read every row.
   // The older job has therefore left flight by the fault point, which the test prints.
-  task automatic close_depth_behind(job_item job);
+  task automatic close_depth_behind(job_item job, int depth);
     job_item older;
     longint busy_end;
     longint done;
     longint fault;
     $display("tb_top: trap record latency, TB_DEPTH behind an older traceback job: %s",
              job.describe());
-    older = paired_job(0, "older_before_depth", `RDS_MODE_GLOBAL, 0, 1000, 1100, 6);
+    older = stored_job(depth, 0, "older_before_depth", `RDS_MODE_GLOBAL, 0, 1000, 1100, 6);
     sw.add_traceback(older);
     sw.poll_pause[0] = 1'b1;
     close_start_walk(older, busy_end);
@@ -945,10 +945,10 @@
 
   // A walk trap of a job rung while the older job of its queue walks. Its records wait for the
   // older completion record, so its fault point always follows the older job's completion.
-  task automatic close_walk_trap_behind(string cause, int expected_cause, job_item job);
+  task automatic close_walk_trap_behind(string cause, int expected_cause, job_item job, int depth);
     job_item older;
     longint busy_end;
-    older = paired_job(0, {cause, "_older_walk"}, `RDS_MODE_GLOBAL, 0, 1000, 1100, 6);
+    older = stored_job(depth, 0, {cause, "_older_walk"}, `RDS_MODE_GLOBAL, 0, 1000, 1100, 6);
     sw.add_traceback(older);
     sw.poll_pause[0] = 1'b1;
     close_start_walk(older, busy_end);
@@ -972,41 +972,42 @@
     watch_writes = 1'b1;
     sw.poll_gap = 64;
     sw.start_pollers();
-    start_load(0, 200, 40);
+    start_load(0, depth / 2 < 200 ? depth / 2 : 200, 40);
     repeat (1000) @(posedge clk);
 
     // Causes before anti-diagonal 0
     job = related_job(0, "bad_band_behind", `RDS_MODE_GLOBAL, 0, 100, 200);
     job.band = 3;
-    latency_behind_walk("DESC", `RDS_CAUSE_DESC, job);
+    latency_behind_walk("DESC", `RDS_CAUSE_DESC, job, depth, 1'b1);
     job = related_job(0, "unpublished_set_behind", `RDS_MODE_EXTEND, 1, 100, 200);
     job.set = 5;
-    latency_behind_walk("SET", `RDS_CAUSE_SET, job);
+    latency_behind_walk("SET", `RDS_CAUSE_SET, job, depth, 1'b1);
     memory.add_read_error(sw.desc_slot(0, sw.next_index[0] + 1) + 16, 16);
     job = related_job(0, "descriptor_error_behind", `RDS_MODE_LOCAL, 0, 100, 200);
-    latency_behind_walk("AXI_READ descriptor", `RDS_CAUSE_AXI_READ, job);
+    latency_behind_walk("AXI_READ descriptor", `RDS_CAUSE_AXI_READ, job, depth, 1'b1);
 
-    // Causes on an anti-diagonal of the forward pass
+    // Causes on an anti-diagonal of the forward pass, within the walk of a shorter store
     job = related_job(0, "query_window_behind", `RDS_MODE_GLOBAL, 0, 300, 360);
-    cut_window(job, 1'b1, 200);
-    latency_behind_walk("WINDOW", `RDS_CAUSE_WINDOW, job);
+    cut_window(job, 1'b1, depth / 8 < 200 ? depth / 8 : 200);
+    latency_behind_walk("WINDOW", `RDS_CAUSE_WINDOW, job, depth, 1'b0);
     job = related_job(0, "target_error_behind", `RDS_MODE_GLOBAL, 1, 250, 300);
-    memory.add_read_error(residue_address(job, 1'b0, job.n / 2), 1);
-    latency_behind_walk("AXI_READ sequence", `RDS_CAUSE_AXI_READ, job);
+    memory.add_read_error(residue_address(job, 1'b0, depth / 8 < job.n / 2 ? depth / 8 : job.n / 2),
+                          1);
+    latency_behind_walk("AXI_READ sequence", `RDS_CAUSE_AXI_READ, job, depth, 1'b0);
     job = paired_job(0, "past_the_store_behind", `RDS_MODE_GLOBAL, 0, depth / 2, depth / 2 + 2, 5);
     sw.add_traceback(job);
-    close_depth_behind(job);
+    close_depth_behind(job, depth);
 
     // Causes in the walk
-    job = paired_job(0, "one_record_short_behind", `RDS_MODE_GLOBAL, 0, 300, 320, 8);
+    job = stored_job(depth, 0, "one_record_short_behind", `RDS_MODE_GLOBAL, 0, 300, 320, 8);
     records = full_record_count(job);
     sw.add_traceback(job, 4 * (records - 1));
-    close_walk_trap_behind("RESULT_OVF", `RDS_CAUSE_RESULT_OVF, job);
-    job = paired_job(0, "record_error_behind", `RDS_MODE_EXTEND, 0, 400, 420, 8);
+    close_walk_trap_behind("RESULT_OVF", `RDS_CAUSE_RESULT_OVF, job, depth);
+    job = stored_job(depth, 0, "record_error_behind", `RDS_MODE_EXTEND, 0, 400, 420, 8);
     sw.add_traceback(job);
     records = full_record_count(job);
     break_record(job, records, records / 2);
-    close_walk_trap_behind("AXI_WRITE", `RDS_CAUSE_AXI_WRITE, job);
+    close_walk_trap_behind("AXI_WRITE", `RDS_CAUSE_AXI_WRITE, job, depth);
 
     stop_load();
     sw.drain("trap latency behind a walk");

@@ -357,12 +357,28 @@
     return job;
   endfunction
 
+  // Return a held descriptor read once STAT_BUSY of array 0 has reached a count, which the
+  // samples show within a few cycles
+  task automatic release_descriptor(string cause, longint count, int limit);
+    longint start = axil.cycle;
+    while ((busy_samples.size() == 0 || busy_samples[$].value < count) &&
+           axil.cycle - start < limit)
+      @(posedge clk);
+    memory.release_held_reads();
+    if (busy_samples.size() == 0 || busy_samples[$].value != count)
+      record_error($sformatf("%s: STAT_BUSY of array 0 at %0d when the descriptor was due at %0d",
+                             cause, busy_samples.size() ? busy_samples[$].value : -1, count));
+    $display("tb_top: %s: descriptor read returned from cycle %0d, STAT_BUSY %0d", cause,
+             axil.cycle, count);
+  endtask
+
   // Queue 0 traps on a job in its forward pass or before it. The fault point is bounded from
   // below by three port observations, and the latest bound is used: the last descriptor beat
   // (the interface gives no validation time, so the dispatch is taken as that beat) plus the
   // trap's anti-diagonal, the sequence beats, and STAT_BUSY of array 0, which runs nothing else.
   task automatic measure_trap(string cause, int expected_cause, job_item job, job_item follower,
-                              longint base, int limit, output longint done, output longint fault);
+                              longint base, int limit, output longint done, output longint fault,
+                              input longint release_count = -1);
     longint since;
     longint descriptor_at;
     longint sequence_at;
@@ -377,6 +393,12 @@
     watch_job(job);
     first = burst_notes.size();
     start_busy_samples(0);
+    if (release_count >= 0) begin
+      memory.hold_reads(sw.desc_slot(0, job.index), 64);
+      fork
+        release_descriptor(cause, release_count, limit);
+      join_none
+    end
     since = axil.cycle;
     sw.doorbell(0);
     wait_record(job, first, limit, cause, done);
@@ -429,9 +451,16 @@
     measure_trap(cause, expected_cause, job, follower, base, limit, done, fault);
   endtask
 
-  // An older traceback job of the queue walks while the younger one traps. The younger job is
-  // rung once the older forward pass has ended, so that STAT_BUSY counts only its own.
-  task automatic latency_behind_walk(string cause, int expected_cause, job_item job);
+  // An older traceback job of the queue walks while the younger one traps. Where the store holds
+  // the older job at full length, the younger job is rung once the older forward pass has ended,
+  // so that STAT_BUSY counts only its own.
+  //
+  // A shorter store halves the older job and its walk, which would end before a younger job rung
+  // that late reaches its fault point. Both jobs are then rung together. A trap at dispatch gets
+  // its descriptor read back once the older forward pass has ended, and a trap in the forward
+  // pass runs right behind the older job, its residues already fetched.
+  task automatic latency_behind_walk(string cause, int expected_cause, job_item job, int depth,
+                                     bit at_dispatch);
     job_item older;
     longint start;
     longint base;
@@ -441,26 +470,37 @@
     longint older_last_burst = -1;
     longint older_record = -1;
     int diagonals;
+    bit shortened;
     $display("tb_top: trap record latency, %s behind a walking job: %s", cause, job.describe());
-    older = paired_job(0, "older_walk", `RDS_MODE_GLOBAL, 0, 1000, 1100, 6);
+    older = stored_job(depth, 0, "older_walk", `RDS_MODE_GLOBAL, 0, 1000, 1100, 6);
     sw.add_traceback(older);
     diagonals = older.m + older.n - 1;
+    shortened = older.m < 1000;
     read_busy(0, base);
     sw.poll_pause[0] = 1'b1;
     sw.enqueue(older);
     sw.doorbell(0);
     start = axil.cycle;
-    do begin
-      repeat (16) @(posedge clk);
+
+    // Ring the younger job with the older one on a shorter store
+    if (shortened) begin
+      $display("tb_top: %s: older job of %0d anti-diagonals for a store of %0d, younger job rung %s",
+               cause, diagonals, depth, at_dispatch ? "with its descriptor held" : "behind it");
+      measure_trap(cause, expected_cause, job, null, base + diagonals, 30000, done, fault,
+                   at_dispatch ? base + diagonals : -1);
+    end else begin
+      do begin
+        repeat (16) @(posedge clk);
+        read_busy(0, value);
+      end while (value - base < diagonals && axil.cycle - start < 30000);
+      repeat (32) @(posedge clk);
       read_busy(0, value);
-    end while (value - base < diagonals && axil.cycle - start < 30000);
-    repeat (32) @(posedge clk);
-    read_busy(0, value);
-    if (value - base != diagonals)
-      record_error($sformatf("%s: STAT_BUSY counted %0d anti-diagonals for a job of %0d", cause,
-                             value - base, diagonals));
-    $display("tb_top: older job's forward pass over at cycle %0d, its walk runs", axil.cycle);
-    measure_trap(cause, expected_cause, job, null, value, 30000, done, fault);
+      if (value - base != diagonals)
+        record_error($sformatf("%s: STAT_BUSY counted %0d anti-diagonals for a job of %0d", cause,
+                               value - base, diagonals));
+      $display("tb_top: older job's forward pass over at cycle %0d, its walk runs", axil.cycle);
+      measure_trap(cause, expected_cause, job, null, value, 30000, done, fault);
+    end
 
     // Check that the older job still walked at the fault point
     foreach (burst_notes[k]) begin
@@ -582,7 +622,7 @@
     watch_writes = 1'b1;
     sw.poll_gap = 64;
     sw.start_pollers();
-    start_load(0, 200, 40);
+    start_load(0, depth / 2 < 200 ? depth / 2 : 200, 40);
     repeat (1000) @(posedge clk);
 
     // Causes before anti-diagonal 0
@@ -614,11 +654,11 @@
                  related_job(0, "after_past_the_store", `RDS_MODE_GLOBAL, 0, 40, 80), 40000);
 
     // Causes in the walk and at the completion record
-    job = paired_job(0, "one_record_short", `RDS_MODE_GLOBAL, 0, 300, 320, 8);
+    job = stored_job(depth, 0, "one_record_short", `RDS_MODE_GLOBAL, 0, 300, 320, 8);
     records = full_record_count(job);
     sw.add_traceback(job, 4 * (records - 1));
     latency_walk_trap("RESULT_OVF", `RDS_CAUSE_RESULT_OVF, job);
-    job = paired_job(0, "record_error", `RDS_MODE_EXTEND, 0, 400, 420, 8);
+    job = stored_job(depth, 0, "record_error", `RDS_MODE_EXTEND, 0, 400, 420, 8);
     sw.add_traceback(job);
     records = full_record_count(job);
     break_record(job, records, records / 2);
@@ -628,10 +668,10 @@
     // Younger jobs that trap while an older one walks a long traceback
     job = related_job(0, "bad_band_behind", `RDS_MODE_GLOBAL, 0, 100, 200);
     job.band = 3;
-    latency_behind_walk("DESC", `RDS_CAUSE_DESC, job);
+    latency_behind_walk("DESC", `RDS_CAUSE_DESC, job, depth, 1'b1);
     job = related_job(0, "target_window_behind", `RDS_MODE_LOCAL, 1, 200, 260);
-    cut_window(job, 1'b0, 120);
-    latency_behind_walk("WINDOW", `RDS_CAUSE_WINDOW, job);
+    cut_window(job, 1'b0, depth / 8 < 120 ? depth / 8 : 120);
+    latency_behind_walk("WINDOW", `RDS_CAUSE_WINDOW, job, depth, 1'b0);
 
     stop_load();
     sw.drain("trap latency");
