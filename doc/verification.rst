@@ -75,7 +75,8 @@ Levels
        partition, both fill directions with the store interlock, the depth
        limit at 8,191 and 8,192, result overflow by one record and a write
        error on a record burst. ``core_tb_depth`` checks the depth trap and
-       the store writes at the core.
+       the store writes at the core. Reduced traceback store below gives the
+       same tests on a store of 512 anti-diagonals.
    * - Traps at the top level
      - ``top_trap_isolation`` (a trap on one queue while 15 others run,
        recovered by resume, skip and reset), ``top_trap_chained`` (every cause
@@ -155,6 +156,66 @@ The corner cases of the requirements run in these tests.
        cross-lane conditions at their largest values down column 1 and along
        row 1, in every mode and width
      - top_lane_edges
+
+Reduced traceback store
+-----------------------
+
+Layout, the equivalence proofs and the gate-level runs take the whole block
+with a traceback store of 512 anti-diagonals (``syn/rds_top_reduced.f``).
+``dv/tb/top/top_reduced.f`` builds the top-level testbench on the same store,
+and ``make test-reduced`` runs the tests of ``dv/tb/top/reduced.list`` on it,
+in the simulator alone on 2 workers. Continuous integration runs that target
+as the test ``top_tb_reduced_store``, whose time-out is 1,200 s.
+
+The testbench reads CONFIG.TB_DEPTH_LOG2 at bring-up and gives the depth to
+the model, so a job that the store cannot hold is expected to trap with
+TB_DEPTH. Each test also sizes its jobs from that depth, as the table shows.
+On the full store no job is shortened, and each test runs the jobs of its
+``make test`` line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Jobs on a store of 512 anti-diagonals
+   * - ``top_reduced_tb_directed``
+     - the nine cases, of which the one that needs 799 anti-diagonals traps
+       with TB_DEPTH and is skipped once its queue halts
+   * - ``top_reduced_tb_depth_edge``
+     - last anti-diagonal 511 twice, 512 twice (TB_DEPTH), and Z-drops on
+       anti-diagonals 506 to 511
+   * - ``top_reduced_tb_part_2x128``, ``top_reduced_tb_part_1x256``,
+       ``top_reduced_tb_write_error``, ``top_reduced_tb_result_overflow``
+     - every traceback job that the store cannot hold is shortened in
+       proportion, so that it walks
+   * - ``top_reduced_tb_interlock``
+     - a long job of three eighths of the store, and jobs behind it sized
+       from the depth, which need rows the walk still reads
+   * - ``top_reduced_reset_mid_tb``
+     - sequences of at most 150 residues, which the store holds
+   * - ``top_reduced_random_16q_tb``
+     - sequences of at most 256 residues, half the store
+   * - ``top_reduced_trap_latency``, ``top_reduced_close_latency_walk``
+     - walked jobs shortened in proportion, and the traps behind a walk
+       arranged as described next
+
+The latency tests time some traps behind an older traceback job of the same
+queue that is still walking. On the full store that job is 1,000 by 1,100,
+and the younger job is rung once the older forward pass has ended. On a store
+of 512 the older job is 243 by 268, and its walk of about 280 cycles would end
+before a younger job rung that late reaches its fault point. Both jobs are
+therefore rung together. A younger job that traps at dispatch has its
+descriptor read held back by the memory model until STAT_BUSY shows the end of
+the older forward pass. A younger job that traps in its forward pass is
+fetched during the older one and starts right behind it, with its window cut,
+or its bad residue placed, at position 64 (an eighth of the store). Every such
+case checks that the older job issues a record burst after the fault point.
+
+``make test-reduced`` took 290 s and 390 s in two runs of its eleven tests on
+the shared 8-core machine, at load averages between 22 and 32. The tests took
+about 480 s of CPU in all, 170 s of it in the two latency tests, which the
+list puts first so that both workers end close together.
 
 Simulators
 ----------
