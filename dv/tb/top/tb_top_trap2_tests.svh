@@ -455,7 +455,7 @@
   // the older job at full length, the younger job is rung once the older forward pass has ended,
   // so that STAT_BUSY counts only its own.
   //
-  // A shorter store halves the older job and its walk, which would end before a younger job rung
+  // A shorter store shortens the older job and its walk, which would end before a younger job rung
   // that late reaches its fault point. Both jobs are then rung together. A trap at dispatch gets
   // its descriptor read back once the older forward pass has ended, and a trap in the forward
   // pass runs right behind the older job, its residues already fetched.
