@@ -484,7 +484,7 @@
 
     // Ring the younger job with the older one on a shorter store
     if (shortened) begin
-      $display("tb_top: %s: older job of %0d anti-diagonals for a store of %0d, younger job rung %s",
+      $display("tb_top: %s: older job of %0d anti-diagonals for a store of %0d, younger rung %s",
                cause, diagonals, depth, at_dispatch ? "with its descriptor held" : "behind it");
       measure_trap(cause, expected_cause, job, null, base + diagonals, 30000, done, fault,
                    at_dispatch ? base + diagonals : -1);
