@@ -84,6 +84,18 @@ module rds_seq_chk (
       rst_n && lead_i && t_valid_i && !t_ready_o && !flush_o |=>
       t_valid_i && $stable(t_sym_i) && $stable(t_bad_i));
 
+  // Check the offered lengths against the specification's limits
+  // The lane proofs assume this of the job input, with the DNA limit, the
+  // larger, on both lengths. Only a leader's offer outside reset is checked,
+  // as with p_job_hold, because the sequencer ignores the rest and the core
+  // testbench drives noise there.
+  p_job_lengths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lead_i && job_valid_i |->
+      job_i[`RDS_JOB_M_LEN] <= `RDS_DNA_MAX_LEN && job_i[`RDS_JOB_N_LEN] <= `RDS_DNA_MAX_LEN)
+  else $error("rds_seq: job offered with lengths %0d and %0d, the limit is %0d",
+              $sampled(job_i[`RDS_JOB_M_LEN]), $sampled(job_i[`RDS_JOB_N_LEN]), `RDS_DNA_MAX_LEN);
+
   // Accept only the job whose start values were formed in the cycle before
   p_accept_seen :
   assert property (@(posedge clk) disable iff (!rst_n)
