@@ -637,6 +637,17 @@ of invariants of a cycle from all groups of the cycle before, and
 same cycle. Together they are one induction on time over every PE of every
 ring, so no assumption on lane values is circular.
 
+Within an array, ``array_wiring_proof`` shows that the ring runs from each PE
+to the next. Across a seam it runs through the chain switch, which no proof
+covers. There the chain checker asserts ``p_ring_seam`` in every cycle, so at
+every advance and in the cycle of a partition switch. The ring input of the
+first PE of each array must equal, in every field, the ring output of the
+last PE of the array before it in its group under the partition in force, or
+of its own last PE in a group of one. The checker takes the partition from
+its own register of the chain's partition input and the group order from the
+partition table, and the log of each core and top-level test gives the
+advances it checked in each partition.
+
 A ghost input gives the anti-diagonal ``d = i + j - 2`` of the cell that the
 PE computes, and a ghost register the anti-diagonal of the cell held in its
 registers. The column 1 cell of anti-diagonal ``d`` lies on row ``d + 1`` and
@@ -770,8 +781,13 @@ The link proofs assume the following, and nothing else about lane values:
 The boundary lane proofs assume only the environment. An offered job holds
 still until the sequencer takes it or it is withdrawn, which the sequencer
 checker asserts as ``p_job_hold``, and its lengths lie within the
-specification's limits. The gap costs are any 6-bit values. The sequencer
-forms the lane as ``g(l-1) - g(l)`` cut to 9 bits from a 24-bit ``g``, where
+specification's limits, with the larger DNA limit on both lengths, which it
+asserts as ``p_job_lengths``. Both assertions check the offer of a leading
+sequencer outside reset. The proofs assume the length limit of every offer,
+those of a follower and those in reset included, which the sequencer
+ignores, and the core testbench drives noise on a follower's job input. The
+gap costs are any 6-bit values. The sequencer forms the lane as
+``g(l-1) - g(l)`` cut to 9 bits from a 24-bit ``g``, where
 ``l`` is the anti-diagonal count, and a command of count ``l`` stands for
 anti-diagonal ``l - 2``. Ghost registers follow the count of the running job
 and of the command in the command register, and the sums of ``e1`` and
@@ -828,7 +844,8 @@ to the boundary included. The array checker holds the band shape
 assertions for every band. Those between two PEs are checked for PEs 1 to
 63 of each array and for PE 0 of a 64-wide group, whose up neighbour is PE
 63 of the same array. PE 0 of the second and later arrays of a wider group
-reads another array, which a checker bound to one array does not see. The
+reads another array, which a checker bound to one array does not see, and
+``p_ring_seam`` checks only that it reads that array's ring unchanged. The
 PE checker also holds the left and up groups and the range group for
 computed cells (``gap_state_own_costs``). The column and row groups need
 the up neighbour's own history, and the bound and edge groups the
