@@ -108,8 +108,9 @@ module rds_seq_lane_prop (
   end
 
   // Offer only lengths within the specification's limits
+  // The sequencer checker asserts the same of a leader's offer outside reset.
   always_comb begin
-    if (job_valid_i) begin
+    if (rst_n && lead_i && job_valid_i) begin
       assume (job_i[`RDS_JOB_M_LEN] <= `RDS_DNA_MAX_LEN);
       assume (job_i[`RDS_JOB_N_LEN] <= `RDS_DNA_MAX_LEN);
     end
