@@ -335,18 +335,91 @@ its own, and the largest test file of the core testbench now takes about 80 s
 at ``-O2``. In the top level the register updates of the traceback store's
 macro models formed one function of 30,000 lines, whose file alone had taken
 46 minutes of CPU when its build was stopped. ``--output-split-cfuncs 2000``
-splits such functions. Hierarchical verilation was tried and is not used:
+splits such functions.
 
-- With ``rds_pe`` as a hierarchical block the core testbench built, but the
-  PE checker's ``direction_only_for_normal`` failed at ``g_pe[1]`` of an
-  array after 145 cycles of ``core_random_64``, which the simulator and the
-  flat model pass.
-- With ``rds_array`` as the block, the parallel build ran the block's
-  Verilator step twice at once, and a compile of the block then stopped on
-  an invalid precompiled header.
-- The top-level testbench cannot have hierarchical blocks at all, because
-  its package holds timed tasks (Verilator stops with ``Unsupported:
-  --lib-create with --timing and delays``).
+Hierarchical verilation was tried twice and is not used. In the first try,
+with ``rds_array`` as the block, the parallel build ran the block's Verilator
+step twice at once, and a compile of the block then stopped on an invalid
+precompiled header. The second try made ``rds_pe`` the block, with Verilator
+5.052 and with coverage on as ``make ci`` builds the models. The block was
+named in a Verilator configuration file beside the testbench's option file
+(``hier_block -module "rds_pe"``), and ``--hierarchical`` was added to the
+options, so the RTL names no tool. Each build ran through ``python3
+dv/run_tests.py --engine verilator --coverage ... --coverage-config
+dv/tests/coverage.vlt`` with ``VERILATOR_BUILD_JOBS=2``, on the shared
+8-core machine at a load average between 30 and 145.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Alignment core, coverage on
+     - Flat
+     - ``rds_pe`` as the block
+   * - Verilator build at ``-j 2``
+     - 1,456 s, 449 s of CPU, largest process 0.76 GB
+     - 1,203 s, 321 s of CPU, largest process 0.72 GB
+   * - C++ of the model
+     - 103 MB in 200 files
+     - 49 MB in 110 files, of which 17 MB are the wrappers of the 256 PE
+       instances, and 0.5 MB for the block itself
+   * - ``core_random_64`` run, CPU
+     - 4.0 s
+     - 12.3 s, with 1.3 million assertion messages
+   * - ``rtl/rds_pe.v`` in ``core_random_64``, folded
+     - 14 of 14 lines, 78 of 78 branches
+     - 14 of 14 lines, 78 of 78 branches, and 7 more points in the
+       generated wrapper
+
+The hierarchical core model builds with 29% less CPU, but its PE checkers
+fail. From cycle 145 of ``core_random_64`` and from cycle 245 of
+``core_random_256``, ``gap_state_own_costs`` and ``direction_only_for_normal``
+of ``rds_pe_chk`` failed in every array, at ``g_pe[0]`` as well as at the
+other PEs. With the error limit raised (``+verilator+error+limit``), both
+tests ran to their end and passed their own checks of every result and
+direction byte, so the PEs computed correctly. No other assertion failed.
+In ``core_random_init`` the same run also failed ``lanes_in_range``,
+``lane_left_step``, ``masked_up_lane_zero`` and ``masked_left_lane_zero``
+(a gap state of 1, for example), and the test again passed its own checks.
+Every failing property depends on an input port of the PE that the array
+drives from a register on the same clock edge (the cell kind, the advance,
+the masks and the gap costs). Verilator joins each
+instance of the block to the array through a generated wrapper that passes
+the ports over DPI, and it reports the ring from PE to PE through those
+wrappers as one loop of combinational logic (``UNOPTFLAT``). The checker
+inside the block appears to sample such an input after the edge. The flat
+model and the simulator pass the same tests.
+
+The checkers do run inside the block. In a scratch copy of ``rds_pe.v`` that
+set bit 7 of the direction byte whenever both x1 and y1 extend, the
+hierarchical model of ``core_random_64`` failed ``direction_byte_legal`` at
+cycle 205 and the test failed on the direction bytes. With
+``+verilator+rand+reset+2``, a display in a scratch copy of the checker
+showed different random values of ``u_reg``, ``v_reg`` and ``x1_reg`` in each
+of the 256 PEs at the first edge, so the random start reaches the block.
+
+Coverage of the block is collected and folds onto ``rtl/rds_pe.v`` as in the
+flat model. The generated wrapper adds 5 line and 2 branch points of its own,
+in a file in the build folder. The coverage check of the runner fails on
+points outside ``rtl/``, so a ``coverage_off`` for that file would be needed.
+The full coverage report of the runner was not run on the hierarchical
+models, because their tests failed.
+
+The top-level model does not build. The block's own Verilator step reads
+every file of the list, and the top-level testbench's package forks its
+queue pollers (``fork`` and ``join_none`` in ``start_pollers``), which makes
+Verilator stop with ``Unsupported: --lib-create with --timing and delays``.
+The ``#0`` after the fork is not the cause, because a ``wait`` in its place
+stopped the same way. In a scratch copy whose testbench module forks the
+pollers and whose package only counts the starts, the block's step passed in
+6 s. The C++ of that top-level model came out at 108 MB in 192 files, of
+which 19 MB are the wrappers of the 256 PEs, against 159 MB in 278 files for
+the flat model with coverage.
+
+Not tried were ``-j 8``, because a build on the shared machine may use no
+more than 4 jobs, and other optimization levels or ``--output-split`` for the
+block, whose C++ is 0.5 MB. The cost of ``--x-assign fast`` against the
+``unique`` that the runner passes was not measured either.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
