@@ -337,11 +337,13 @@ macro models formed one function of 30,000 lines, whose file alone had taken
 46 minutes of CPU when its build was stopped. ``--output-split-cfuncs 2000``
 splits such functions.
 
-Hierarchical verilation was tried twice and is not used. In the first try,
-with ``rds_array`` as the block, the parallel build ran the block's Verilator
-step twice at once, and a compile of the block then stopped on an invalid
-precompiled header. The second try made ``rds_pe`` the block, with Verilator
-5.052 and with coverage on as ``make ci`` builds the models. The block was
+Hierarchical verilation was tried and is not used. With ``rds_array`` as the
+block, the parallel build ran the block's Verilator step twice at once, and a
+compile of the block then stopped on an invalid precompiled header. With
+``rds_pe`` as the block, an earlier core build without coverage failed the PE
+checker as described below. The figures here come from a later try with
+``rds_pe`` as the block, with Verilator 5.052 and with coverage on as ``make
+ci`` builds the models. The block was
 named in a Verilator configuration file beside the testbench's option file
 (``hier_block -module "rds_pe"``), and ``--hierarchical`` was added to the
 options, so the RTL names no tool. Each build ran through ``python3
