@@ -373,6 +373,11 @@ dv/tests/coverage.vlt`` with ``VERILATOR_BUILD_JOBS=2``, on the shared
      - 14 of 14 lines, 78 of 78 branches, and 7 more points in the
        generated wrapper
 
+The generated makefile ran the PE block's Verilator step twice at once
+here as well, which did no harm to so small a block. At the end of a run,
+Verilator's report counted 257 threads for the hierarchical model and 1 for
+the flat one.
+
 The hierarchical core model builds with 29% less CPU, but its PE checkers
 fail. From cycle 145 of ``core_random_64`` and from cycle 245 of
 ``core_random_256``, ``gap_state_own_costs`` and ``direction_only_for_normal``
@@ -412,11 +417,37 @@ every file of the list, and the top-level testbench's package forks its
 queue pollers (``fork`` and ``join_none`` in ``start_pollers``), which makes
 Verilator stop with ``Unsupported: --lib-create with --timing and delays``.
 The ``#0`` after the fork is not the cause, because a ``wait`` in its place
-stopped the same way. In a scratch copy whose testbench module forks the
-pollers and whose package only counts the starts, the block's step passed in
-6 s. The C++ of that top-level model came out at 108 MB in 192 files, of
-which 19 MB are the wrappers of the 256 PEs, against 159 MB in 278 files for
-the flat model with coverage.
+stopped the same way. A scratch copy of the testbench was therefore changed
+so that its module forks the pollers and its package only counts the starts.
+The block's step then passed in 6 s, and the model built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Top level, coverage on
+     - Flat
+     - ``rds_pe`` as the block, scratch testbench
+   * - Verilator build
+     - 1,468 s, about 1,283 s of CPU at ``-j 8`` (Coverage below)
+     - 1,170 s, 746 s of CPU at ``-j 2``, largest process 0.79 GB
+   * - C++ of the model
+     - 159 MB in 278 files
+     - 108 MB in 192 files, of which 19 MB are the wrappers of the 256 PE
+       instances, and 1.0 MB for the block itself
+   * - runs, CPU
+     - ``top_one_queue`` 10.2 and 14.6 s, ``top_random_16q`` 19.8 s,
+       ``top_random_init`` 14.0 s (Coverage below)
+     - 16.4 s, 31.0 s and 26.0 s, with 0.15, 2.0 and 2.0 million assertion
+       messages
+
+The PE checkers of the hierarchical top-level model failed as in the core
+model. ``gap_state_own_costs`` and ``direction_only_for_normal`` failed in
+``top_one_queue`` and ``top_random_16q``, and ``top_random_init`` failed the
+four more as ``core_random_init`` did. With the error limit raised, the three
+tests passed their own checks of every completion record. The build needed
+about 42% less CPU than the flat coverage build, whose figures come from an
+earlier run with more jobs on a different load.
 
 Not tried were ``-j 8``, because a build on the shared machine may use no
 more than 4 jobs, and other optimization levels or ``--output-split`` for the
