@@ -340,13 +340,12 @@ splits such functions.
 Hierarchical verilation was tried and is not used. With ``rds_array`` as the
 block, the parallel build ran the block's Verilator step twice at once, and a
 compile of the block then stopped on an invalid precompiled header. With
-``rds_pe`` as the block, an earlier core build without coverage failed the PE
-checker as described below. The figures here come from a later try with
-``rds_pe`` as the block, with Verilator 5.052 and with coverage on as ``make
-ci`` builds the models. The block was
-named in a Verilator configuration file beside the testbench's option file
-(``hier_block -module "rds_pe"``), and ``--hierarchical`` was added to the
-options, so the RTL names no tool. Each build ran through ``python3
+``rds_pe`` as the block, an earlier core build failed the PE checker as
+described below. The figures here come from a later try with ``rds_pe`` as
+the block, with Verilator 5.052 and with coverage on as ``make ci`` builds
+the models. The block was named in a Verilator configuration file beside the
+testbench's option file (``hier_block -module "rds_pe"``), and
+``--hierarchical`` was added to the options, so the RTL names no tool. Each build ran through ``python3
 dv/run_tests.py --engine verilator --coverage ... --coverage-config
 dv/tests/coverage.vlt`` with ``VERILATOR_BUILD_JOBS=2``, on the shared
 8-core machine at a load average between 30 and 145.
