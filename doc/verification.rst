@@ -427,26 +427,40 @@ The block's step then passed in 6 s, and the model built.
    * - Top level, coverage on
      - Flat
      - ``rds_pe`` as the block, scratch testbench
-   * - Verilator build
-     - 1,468 s, about 1,283 s of CPU at ``-j 8`` (Coverage below)
-     - 1,170 s, 746 s of CPU at ``-j 2``, largest process 0.79 GB
+   * - Verilator build at ``-j 2``, load average 60 to 140
+     - not run
+     - 1,170 s, 746 s of CPU, largest process 0.79 GB
+   * - Verilator build at ``-j 2``, load average 11 to 35
+     - 1,087 s, 821 s of CPU, largest process 1.00 GB
+     - 574 s, 738 s of CPU, largest process 0.85 GB
    * - C++ of the model
      - 159 MB in 278 files
      - 108 MB in 192 files, of which 19 MB are the wrappers of the 256 PE
        instances, and 1.0 MB for the block itself
    * - runs, CPU
-     - ``top_one_queue`` 10.2 and 14.6 s, ``top_random_16q`` 19.8 s,
-       ``top_random_init`` 14.0 s (Coverage below)
-     - 16.4 s, 31.0 s and 26.0 s, with 0.15, 2.0 and 2.0 million assertion
+     - ``top_one_queue`` 8.1 s, ``top_random_16q`` 11.3 s,
+       ``top_random_init`` 7.8 s
+     - 16.3 s, 31.2 s and 26.2 s, with 0.15, 2.0 and 2.0 million assertion
        messages
 
 The PE checkers of the hierarchical top-level model failed as in the core
 model. ``gap_state_own_costs`` and ``direction_only_for_normal`` failed in
 ``top_one_queue`` and ``top_random_16q``, and ``top_random_init`` failed the
 four more as ``core_random_init`` did. With the error limit raised, the three
-tests passed their own checks of every completion record. The build needed
-about 42% less CPU than the flat coverage build, whose figures come from an
-earlier run with more jobs on a different load.
+tests passed their own checks of every completion record.
+
+At the lighter load the hierarchical top-level build took 10% less CPU than
+the flat one and 47% less wall-clock time. The load average was 15 to 35
+during the flat build and 11 to 17 during the hierarchical one, so part of
+the difference in wall-clock time is the load. In the core, where both builds
+ran under the heavy load, the hierarchical build took 29% less CPU and 17%
+less wall-clock time.
+
+The hierarchical core model was also built without ``-fno-gate``, in case
+the gate optimizer's absence upset the order of the wrappers. It then built
+in 355 s with 260 s of CPU at ``-j 2`` and a load average near 20, and
+``core_random_64`` and ``core_random_init`` failed the PE checker in the same
+way.
 
 Not tried were ``-j 8``, because a build on the shared machine may use no
 more than 4 jobs, and other optimization levels or ``--output-split`` for the
