@@ -345,10 +345,10 @@ described below. The figures here come from a later try with ``rds_pe`` as
 the block, with Verilator 5.052 and with coverage on as ``make ci`` builds
 the models. The block was named in a Verilator configuration file beside the
 testbench's option file (``hier_block -module "rds_pe"``), and
-``--hierarchical`` was added to the options, so the RTL names no tool. Each build ran through ``python3
-dv/run_tests.py --engine verilator --coverage ... --coverage-config
-dv/tests/coverage.vlt`` with ``VERILATOR_BUILD_JOBS=2``, on the shared
-8-core machine at a load average between 30 and 145.
+``--hierarchical`` was added to the options, so the RTL names no tool. Each
+build ran through ``python3 dv/run_tests.py --engine verilator --coverage ...
+--coverage-config dv/tests/coverage.vlt`` with ``VERILATOR_BUILD_JOBS=2``, on
+the shared 8-core machine at a load average between 11 and 145.
 
 .. list-table::
    :header-rows: 1
@@ -389,10 +389,10 @@ In ``core_random_init`` the same run also failed ``lanes_in_range``,
 (a gap state of 1, for example), and the test again passed its own checks.
 Every failing property depends on an input port of the PE that the array
 drives from a register on the same clock edge (the cell kind, the advance,
-the masks and the gap costs). Verilator joins each
-instance of the block to the array through a generated wrapper that passes
-the ports over DPI, and it reports the ring from PE to PE through those
-wrappers as one loop of combinational logic (``UNOPTFLAT``). The checker
+the masks and the gap costs). Verilator joins each instance of the block to
+the array through a generated wrapper that passes the ports over DPI, and it
+reports the ring from PE to PE through those wrappers as one loop of
+combinational logic (``UNOPTFLAT``). The checker
 inside the block appears to sample such an input after the edge. The flat
 model and the simulator pass the same tests.
 
@@ -464,7 +464,7 @@ way.
 
 Not tried were ``-j 8``, because a build on the shared machine may use no
 more than 4 jobs, and other optimization levels or ``--output-split`` for the
-block, whose C++ is 0.5 MB. The cost of ``--x-assign fast`` against the
+block, whose C++ is 0.5 MB. Builds at ``-j 4`` were not run either. The cost of ``--x-assign fast`` against the
 ``unique`` that the runner passes was not measured either.
 
 Random initial state
