@@ -58,7 +58,7 @@ status=0
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$(realpath "$config")" "WORK_HOME=$out_dir" \
   "DESIGN_NAME=$design" "SYNTH_NETLIST_FILES=$netlist" "OPENROAD_EXE=$router" "NUM_CORES=$cores" \
   "PRE_CTS_TCL=$tools_dir/pnr_align.tcl" \
-  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$target" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" $target \
   > "$out_dir/flow.log" 2>&1 || status=$?
 echo "pnr: flow ran $((SECONDS - start)) s, exit $status, log $out_dir/flow.log"
 echo "flow_s $((SECONDS - start))" >> "$out_dir/runs.txt"

@@ -35,17 +35,31 @@ if [[ -z ${MACRO_LIBS+set} ]]; then
   done
 fi
 SYNTH_LIBS+=$MACRO_LIBS
+
+# Add the timing models of black boxes, which every black box must have
+SYNTH_BLACKBOXES=${BLACKBOXES:-}
+BLACKBOX_LIBS=${BLACKBOX_LIBS:-}
+if [[ -n $SYNTH_BLACKBOXES && -z $BLACKBOX_LIBS ]]; then
+  echo "synth: black boxes $SYNTH_BLACKBOXES need their Liberty models in BLACKBOX_LIBS" >&2
+  exit 2
+fi
+for lib in $BLACKBOX_LIBS; do
+  [[ -f $lib ]] || { echo "synth: $lib not found" >&2; exit 2; }
+done
+SYNTH_LIBS+=" $BLACKBOX_LIBS"
+MACRO_LIBS+=" $BLACKBOX_LIBS"
 SYNTH_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
 SYNTH_MACRO_LIBS=$MACRO_LIBS
 SYNTH_KEEP_MODULES=${KEEP_MODULES:-}
 SYNTH_STAGES_DIR=""
 [[ ${STAGES:-0} == 1 ]] && SYNTH_STAGES_DIR=$out_dir/stages
-export SYNTH_LIBS SYNTH_DONT_USE SYNTH_MACRO_LIBS SYNTH_KEEP_MODULES SYNTH_STAGES_DIR
+export SYNTH_LIBS SYNTH_DONT_USE SYNTH_MACRO_LIBS SYNTH_KEEP_MODULES SYNTH_STAGES_DIR SYNTH_BLACKBOXES
 
 # Synthesize
 mkdir -p "$out_dir"
 echo "synth: $top from $file_list into $out_dir"
 [[ -n $SYNTH_KEEP_MODULES ]] && echo "synth: built once and kept: $SYNTH_KEEP_MODULES"
+[[ -n $SYNTH_BLACKBOXES ]] && echo "synth: black boxes: $SYNTH_BLACKBOXES, timed by $BLACKBOX_LIBS"
 [[ -n $SYNTH_STAGES_DIR ]] && echo "synth: stages for the equivalence check in $SYNTH_STAGES_DIR"
 status=0
 start=$SECONDS

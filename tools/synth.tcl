@@ -6,6 +6,7 @@ set dont_use $::env(SYNTH_DONT_USE)
 set macro_libs $::env(SYNTH_MACRO_LIBS)
 set keep_modules $::env(SYNTH_KEEP_MODULES)
 set stages_dir $::env(SYNTH_STAGES_DIR)
+set blackboxes $::env(SYNTH_BLACKBOXES)
 
 # Take a list path from the current folder, else from the list's own folder
 proc list_path {list_dir word} {
@@ -42,6 +43,9 @@ foreach lib $libs {
 }
 foreach pattern $dont_use {
   set_dont_use $pattern
+}
+foreach module $blackboxes {
+  lappend read_options -blackbox $module
 }
 read_rtl -top $top {*}$read_options $sources
 
@@ -93,7 +97,11 @@ set cells 0
 set macros 0
 set macro_names {}
 foreach lib $macro_libs {
-  lappend macro_names [file rootname [file tail $lib]]
+  set handle [open $lib]
+  foreach {match name} [regexp -all -inline {\ycell\s*\(\s*"?(\w+)"?\s*\)} [read $handle]] {
+    lappend macro_names $name
+  }
+  close $handle
 }
 set handle [open $out_dir/cells_flat.rpt]
 foreach line [split [read $handle] \n] {
