@@ -37,7 +37,7 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
   --times $(BUILD_DIR)/times-$(firstword $(MAKECMDGOALS) test).txt \
   --sim-command "$(abspath $(SIM_RUN))"
 
-.PHONY: ci lint test test-reduced elab synth pnr model formal formal-ci coverage mutants util clean \
+.PHONY: ci lint test test-reduced elab synth pnr pnr-report model formal formal-ci coverage mutants util clean \
   versions gates-netlist equiv gates
 
 # The proofs run beside the tests, and their lines follow the tests' lines. Every sim test runs
@@ -100,14 +100,24 @@ synth:
 	@RTL_DIR=$(RTL_DIR) OUT_DIR=$(BUILD_DIR)/synth/$(TOP) $(SYNTH_RUN) $(TOP)
 
 # Layout of DESIGN, outside continuous integration
+# rds_top places the abstract of rds_array, so the array is laid out first.
 DESIGN ?= rds_chain_array
 NUM_CORES ?= 4
-PNR_KEEP_rds_top = rds_pe
+PNR_DESIGNS = rds_chain_array rds_array rds_top
+PNR_TARGET_rds_array = finish generate_abstract
+PNR_TARGET ?= $(or $(PNR_TARGET_$(DESIGN)),finish)
+PNR_BLACKBOX_rds_top = rds_array
+PNR_BLACKBOX_LIBS_rds_top = $(BUILD_DIR)/pnr/rds_array/results/asap7/rds_array/base/rds_array_WC.lib
 
 pnr:
-	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES=$(PNR_KEEP_$(DESIGN)) NUM_CORES=$(NUM_CORES) \
-	  OUT_DIR=$(BUILD_DIR)/pnr/$(DESIGN) $(PNR_RUN) $(DESIGN); status=$$?; \
+	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(PNR_KEEP_$(DESIGN))" NUM_CORES=$(NUM_CORES) \
+	  BLACKBOXES="$(PNR_BLACKBOX_$(DESIGN))" BLACKBOX_LIBS="$(PNR_BLACKBOX_LIBS_$(DESIGN))" \
+	  PNR_TARGET="$(PNR_TARGET)" OUT_DIR=$(BUILD_DIR)/pnr/$(DESIGN) $(PNR_RUN) $(DESIGN); status=$$?; \
 	python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(DESIGN) || status=1; exit $$status
+
+# Figures of every layout, read again from their folders
+pnr-report:
+	@python3 syn/pnr_report.py $(addprefix $(BUILD_DIR)/pnr/,$(PNR_DESIGNS))
 
 model:
 	@$(MAKE) -C dv/model
@@ -116,6 +126,7 @@ model:
 # The feeders differ by a parameter, so they are proved inside the top.
 DESIGN_LIST_rds_top = syn/rds_top_reduced.f
 DESIGN_LIST_rds_chain_array = syn/rds_chain_array.f
+DESIGN_LIST_rds_array = syn/rds_array_reduced.f
 DESIGN_UNITS_rds_top = rds_pe rds_array rds_chain rds_maxz rds_profile rds_rdma rds_qmgr rds_trap rds_tb rds_wrback
 DESIGN_UNITS_rds_chain_array = rds_pe
 DESIGN_KEEP_rds_top = $(DESIGN_UNITS_rds_top) rds_feeder

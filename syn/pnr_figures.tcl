@@ -110,3 +110,80 @@ if {[info exists ::env(RING_FROM_CELLS)]} {
       -format full_clock_expanded >> $ring_file
   }
 }
+
+# Report where each unit of a folded block landed
+# FOLD_CELLS is a pattern of the unit's cells whose first group is the unit's
+# number, and the report gives the centre of each unit and its distance from
+# the bottom edge, the edge with the ring ports.
+if {[info exists ::env(FOLD_CELLS)]} {
+  set fold_file $::env(REPORTS_DIR)/6_fold.rpt
+  set die [$block getDieArea]
+  set sums {}
+  foreach inst [$block getInsts] {
+    if {[regexp $::env(FOLD_CELLS) [$inst getName] -> unit]} {
+      set box [$inst getBBox]
+      set x [expr {([$box xMin] + [$box xMax]) / 2.0}]
+      set y [expr {([$box yMin] + [$box yMax]) / 2.0}]
+      if {[dict exists $sums $unit]} {
+        lassign [dict get $sums $unit] count sum_x sum_y
+        dict set sums $unit [list [incr count] [expr {$sum_x + $x}] [expr {$sum_y + $y}]]
+      } else {
+        dict set sums $unit [list 1 $x $y]
+      }
+    }
+  }
+  set handle [open $fold_file w]
+  puts $handle [format "die_um %.1f %.1f %.1f %.1f" [expr {[$die xMin] / $dbu}] [expr {[$die yMin] / $dbu}] \
+    [expr {[$die xMax] / $dbu}] [expr {[$die yMax] / $dbu}]]
+  puts $handle "ring_edge bottom"
+  foreach unit [lsort -integer [dict keys $sums]] {
+    lassign [dict get $sums $unit] count sum_x sum_y
+    set x [expr {$sum_x / $count / $dbu}]
+    set y [expr {$sum_y / $count / $dbu}]
+    puts $handle [format "unit %d cells %d centre_um %.1f %.1f edge_distance_um %.1f" $unit $count $x $y \
+      [expr {$y - [$die yMin] / $dbu}]]
+  }
+  close $handle
+}
+
+# Report the ring crossings between hardened arrays
+# Each array's ring outputs reach the next array's ring inputs through the
+# link multiplexers of the chain switch. The arrays are timed by their models.
+if {[info exists ::env(CROSSING_CELLS)]} {
+  set crossing_file $::env(REPORTS_DIR)/6_crossing.rpt
+  set ring_outputs {}
+  set ring_inputs {}
+  foreach cell [get_cells -filter "ref_name == $::env(CROSSING_CELLS)" *] {
+    if {![regexp {g_array\\?\[(\d+)\\?\]} [get_full_name $cell] -> index]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $cell] {
+      set name [get_full_name $pin]
+      if {[regexp {/ring_o\\?\[} $name]} {
+        dict lappend ring_outputs $index $pin
+      } elseif {[regexp {/ring_i\\?\[} $name]} {
+        dict lappend ring_inputs $index $pin
+      }
+    }
+  }
+  set handle [open $crossing_file w]
+  set arrays [lsort -integer [dict keys $ring_outputs]]
+  puts $handle "arrays [llength $arrays]"
+  foreach index $arrays {
+    puts $handle "array $index ring_o [llength [dict get $ring_outputs $index]]\
+      ring_i [llength [dict get $ring_inputs $index]]"
+  }
+  close $handle
+  foreach corner $::env(CORNERS) {
+    foreach index $arrays {
+      set next [expr {($index + 1) % [llength $arrays]}]
+      foreach min_max {max min} {
+        set handle [open $crossing_file a]
+        puts $handle "crossing $index $next $corner $min_max"
+        close $handle
+        report_checks -path_delay $min_max -scenes $corner -through [dict get $ring_outputs $index] \
+          -to [dict get $ring_inputs $next] -format full_clock_expanded >> $crossing_file
+      }
+    }
+  }
+}

@@ -9,6 +9,11 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+ARRAYS = 4
+FOLD_UNITS = 64
+
+# Both ends of the PE chain must lie in the quarter of the array next to its ring edge
+FOLD_SHARE = 0.25
 
 # Flow stages in order, by the name of their log
 STAGES = (
@@ -135,11 +140,80 @@ def read_ring(path, report):
     report.verdict("ring-path", worst >= 0, f"worst {worst:.1f} ps, {len(paths)} paths")
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: pnr_report.py WORK_FOLDER", file=sys.stderr)
-        return 2
-    work = sys.argv[1].rstrip("/")
+def read_fold(path, report):
+    """Check that both ends of the PE chain sit near the ring edge"""
+    if not os.path.isfile(path):
+        report.verdict("fold", False, f"{path} not found")
+        return
+    die = None
+    units = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if words[:1] == ["die_um"] and len(words) == 5:
+                die = [float(word) for word in words[1:]]
+            elif words[:1] == ["unit"] and len(words) == 9:
+                units[int(words[1])] = (float(words[5]), float(words[6]), float(words[8]))
+            elif words != ["ring_edge", "bottom"]:
+                report.verdict("fold", False, f"{path}:{number} cannot be read: {line.strip()}")
+                return
+    if die is None or len(units) != FOLD_UNITS:
+        report.verdict("fold", False, f"{path} has no die line or {len(units)} of {FOLD_UNITS} units")
+        return
+    height = die[3] - die[1]
+    for unit in (0, FOLD_UNITS // 2 - 1, FOLD_UNITS // 2, FOLD_UNITS - 1):
+        x, y, distance = units[unit]
+        report.figure(f"PE {unit} centre", f"{x:.1f} um, {y:.1f} um, {distance:.1f} um from the ring edge")
+    ends = max(units[0][2], units[FOLD_UNITS - 1][2])
+    report.verdict("fold", ends <= height * FOLD_SHARE,
+                   f"PE 0 and PE {FOLD_UNITS - 1} at most {ends:.1f} um from the ring edge, "
+                   f"limit {height * FOLD_SHARE:.1f} um")
+
+
+def read_crossings(path, report):
+    """Start, end and slack of each crossing between arrays"""
+    if not os.path.isfile(path):
+        report.verdict("crossing", False, f"{path} not found")
+        return
+    with open(path) as handle:
+        text = handle.read()
+    arrays = re.search(r"^arrays (\d+)$", text, re.MULTILINE)
+    if arrays is None or int(arrays.group(1)) != ARRAYS:
+        report.verdict("crossing", False, f"{path} does not list {ARRAYS} arrays")
+        return
+    sections = re.split(r"^crossing (\d+) (\d+) (\w+) (max|min)$", text, flags=re.MULTILINE)
+    found = {}
+    for start in range(1, len(sections), 5):
+        source, sink, corner, kind, body = sections[start:start + 5]
+        path_match = re.search(r"Startpoint: (\S+).*?Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack", body,
+                               re.MULTILINE | re.DOTALL)
+        if path_match is None:
+            continue
+        found[(int(source), int(sink), corner, kind)] = path_match.groups()
+    worst = None
+    missing = 0
+    for corner in CORNERS:
+        for kind in ("max", "min"):
+            for source in range(ARRAYS):
+                sink = (source + 1) % ARRAYS
+                key = (source, sink, corner, kind)
+                if key not in found:
+                    report.figure(f"crossing {source}->{sink} {kind} {corner}", "no path")
+                    missing += 1
+                    continue
+                start, end, slack = found[key]
+                slack = float(slack)
+                worst = slack if worst is None else min(worst, slack)
+                report.figure(f"crossing {source}->{sink} {kind} {corner}", f"{slack:.1f} ps, {start} -> {end}")
+    if missing or worst is None:
+        report.verdict("crossing", False, f"{missing} of {ARRAYS * 4} crossing paths missing")
+    else:
+        report.verdict("crossing", worst >= 0, f"worst {worst:.1f} ps, {ARRAYS * 4} paths")
+
+
+def read_layout(work):
+    """Print the figures of one layout, and return True when every check passes"""
+    work = work.rstrip("/")
     design = os.path.basename(work)
     reports_dir = os.path.join(work, "reports", "asap7", design, "base")
     log_dir = os.path.join(work, "logs", "asap7", design, "base")
@@ -198,11 +272,23 @@ def main():
     if drc is not None:
         report.verdict("drc", drc == 0, f"{drc} violations")
 
-    # Ring links, where the design has them
+    # Ring links, fold and crossings, where the design has them
     if design == "rds_chain_array":
         read_ring(os.path.join(reports_dir, "6_ring.rpt"), report)
+    elif design == "rds_array":
+        read_fold(os.path.join(reports_dir, "6_fold.rpt"), report)
+    elif design == "rds_top":
+        read_crossings(os.path.join(reports_dir, "6_crossing.rpt"), report)
 
-    return 1 if report.failed else 0
+    return not report.failed
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: pnr_report.py WORK_FOLDER...", file=sys.stderr)
+        return 2
+    results = [read_layout(work) for work in sys.argv[1:]]
+    return 0 if all(results) else 1
 
 
 if __name__ == "__main__":
