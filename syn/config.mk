@@ -73,7 +73,7 @@ export WC_LIB_FILES += $(ARRAY_ABSTRACT_DIR)/rds_array_WC.lib
 export BC_LIB_FILES += $(ARRAY_ABSTRACT_DIR)/rds_array_BC.lib
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/rds_top_arrays.tcl
 export PDN_TCL = $(SYN_DIR)/rds_top_pdn.tcl
-export ARRAY_CHANNEL = 80
-export ARRAY_GAP = 40
+export ARRAY_CHANNEL = 160
+export ARRAY_GAP = 80
 export CROSSING_CELLS = rds_array
 endif

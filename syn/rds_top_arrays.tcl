@@ -29,10 +29,11 @@ lassign [$row getOrigin] row_x row_y
 
 # Centre the ring on the core
 # Arrays 0 and 1 sit above the channel and arrays 3 and 2 below it, so the
-# ring runs 0, 1, 2, 3 clockwise. The upper arrays are mirrored left to right
-# and the lower ones top to bottom, which turns every ring edge to the channel
-# and brings the ring outputs of each array next to the ring inputs of the
-# next one.
+# ring runs 0, 1, 2, 3 clockwise. The right arrays are mirrored left to right
+# and the lower ones top to bottom, which turns every ring edge to the channel.
+# The array's other ports lie near one end of its ring edge, so this also
+# sends the traceback data of every array out at the nearer side of the core,
+# clear of the gap between the arrays.
 set core [$block getCoreArea]
 set centre_x [expr {([$core xMin] + [$core xMax]) / 2.0 / $dbu}]
 set centre_y [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu}]
@@ -42,9 +43,9 @@ set height [expr {[$master getHeight] / double($dbu)}]
 set gap [expr {$::env(ARRAY_GAP) / 2.0}]
 set channel [expr {$::env(ARRAY_CHANNEL) / 2.0}]
 set places [list \
-  0 [list [expr {$centre_x - $gap - $width}] [expr {$centre_y + $channel}] MY] \
+  0 [list [expr {$centre_x - $gap - $width}] [expr {$centre_y + $channel}] R0] \
   1 [list [expr {$centre_x + $gap}] [expr {$centre_y + $channel}] MY] \
-  2 [list [expr {$centre_x + $gap}] [expr {$centre_y - $channel - $height}] MX] \
+  2 [list [expr {$centre_x + $gap}] [expr {$centre_y - $channel - $height}] R180] \
   3 [list [expr {$centre_x - $gap - $width}] [expr {$centre_y - $channel - $height}] MX]]
 
 # Place and fix the arrays
