@@ -75,5 +75,7 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/rds_top_arrays.tcl
 export PDN_TCL = $(SYN_DIR)/rds_top_pdn.tcl
 export ARRAY_CHANNEL = 160
 export ARRAY_GAP = 80
+export STORE_CELLS = ^u_tb\.g_arrays\\?\[(\d)\\?\]\.u_store\.
+export STORE_MARGIN = 10
 export CROSSING_CELLS = rds_array
 endif

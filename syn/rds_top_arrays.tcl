@@ -60,3 +60,49 @@ foreach {index place} $places {
     [expr {[$box xMin] / double($dbu)}] [expr {[$box yMin] / double($dbu)}] \
     [expr {[$box xMax] / double($dbu)}] [expr {[$box yMax] / double($dbu)}] $orient]
 }
+
+# Stack each array's traceback store at the side of the core next to it
+# The macro placer mixed the stores of all four arrays along the top edge, and
+# the read multiplexers of one store then crossed the core several times. Each
+# store is stacked in one column beside its array, its pins facing the array,
+# starting at the channel, where the traceback ports of the array are.
+set stores {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock] && [regexp $::env(STORE_CELLS) [$inst getName] -> index]} {
+    dict lappend stores $index [list [$inst getName] $inst]
+  }
+}
+if {[lsort [dict keys $stores]] ne {0 1 2 3}} {
+  error "array placement: found stores of arrays [lsort [dict keys $stores]], not 0 to 3"
+}
+set margin $::env(STORE_MARGIN)
+set spacing 4.0
+foreach index {0 1 2 3} {
+  set column {}
+  foreach pair [lsort -dictionary -index 0 [dict get $stores $index]] {
+    lappend column [lindex $pair 1]
+  }
+  set store_master [[lindex $column 0] getMaster]
+  set store_width [expr {[$store_master getWidth] / double($dbu)}]
+  set store_height [expr {[$store_master getHeight] / double($dbu)}]
+  if {$index == 0 || $index == 3} {
+    set x [expr {[$core xMin] / double($dbu) + $margin}]
+    set orient MY
+  } else {
+    set x [expr {[$core xMax] / double($dbu) - $margin - $store_width}]
+    set orient R0
+  }
+  set step 0
+  foreach inst $column {
+    if {$index <= 1} {
+      set y [expr {$centre_y + $channel + $step * ($store_height + $spacing)}]
+    } else {
+      set y [expr {$centre_y - $channel - $store_height - $step * ($store_height + $spacing)}]
+    }
+    $inst setOrient $orient
+    $inst setLocation [snap $x $row_x $site_width] [snap $y $row_y $row_height]
+    $inst setPlacementStatus FIRM
+    incr step
+  }
+  puts [format "array placement: store of array %d, %d macros at x = %.3f, %s" $index [llength $column] $x $orient]
+}
