@@ -135,17 +135,24 @@ module rds_qmgr_queue #(
 
   // Squash range covers every sequence number from squash_seq onward
   // A halt squashes until the queue is empty, a squash-back until its own
-  // jobs have left.
+  // jobs have left. Each sequence number is compared with both squash
+  // starts, and halting_i picks the result last, because it arrives late
+  // from the trap unit.
   wire held = halting_i || halted_i;
   wire squashing = halting_i || back_reg;
   wire [IDX_W-1:0] squash_seq = halting_i ? halt_squash_seq_i : back_seq_reg;
-  wire [IDX_W-1:0] done_from_squash = done_seq_i - squash_seq;
-  wire [IDX_W-1:0] disp_from_squash = disp_seq_i - squash_seq;
-  wire [IDX_W-1:0] early_from_squash = early_seq_reg - squash_seq;
-  wire done_squashed = squashing && !done_from_squash[IDX_W-1];
-  wire disp_squashed = squashing && !disp_from_squash[IDX_W-1];
-  wire [IDX_W-1:0] start_from_squash = start_seq_i - squash_seq;
-  wire start_squashed = squashing && !start_from_squash[IDX_W-1];
+  wire [IDX_W-1:0] done_from_halt = done_seq_i - halt_squash_seq_i;
+  wire [IDX_W-1:0] done_from_back = done_seq_i - back_seq_reg;
+  wire [IDX_W-1:0] disp_from_halt = disp_seq_i - halt_squash_seq_i;
+  wire [IDX_W-1:0] disp_from_back = disp_seq_i - back_seq_reg;
+  wire [IDX_W-1:0] early_from_halt = early_seq_reg - halt_squash_seq_i;
+  wire [IDX_W-1:0] early_from_back = early_seq_reg - back_seq_reg;
+  wire [IDX_W-1:0] start_from_halt = start_seq_i - halt_squash_seq_i;
+  wire [IDX_W-1:0] start_from_back = start_seq_i - back_seq_reg;
+  wire done_squashed = halting_i ? !done_from_halt[IDX_W-1] : back_reg && !done_from_back[IDX_W-1];
+  wire disp_squashed = halting_i ? !disp_from_halt[IDX_W-1] : back_reg && !disp_from_back[IDX_W-1];
+  wire early_squashed = halting_i ? !early_from_halt[IDX_W-1] : back_reg && !early_from_back[IDX_W-1];
+  wire start_squashed = halting_i ? !start_from_halt[IDX_W-1] : back_reg && !start_from_back[IDX_W-1];
   wire disp_parked = disp_valid_i && (disp_status_i == `RDS_DISP_PARKED);
 
   // Group leader and band width of a home array
@@ -322,7 +329,7 @@ module rds_qmgr_queue #(
     end
 
     // Drop an early record that a new squash covers
-    if (early_valid_reg && squashing && !early_from_squash[IDX_W-1]) begin
+    if (early_valid_reg && early_squashed) begin
       early_valid_next = 1'b0;
     end
 
