@@ -89,7 +89,9 @@ wall-clock limit is 900 s, and a test that reaches it fails. The run ends with t
 ``N passed, N failed``.
 
 Every verdict line gives the wall-clock time of each part of the test and the CPU time of all of
-them, for example ``PASS  core_directed  (simulator 21.3 s, verilator 4.1 s, 24 s of CPU)``.
+them, for example ``PASS  core_directed  (simulator 21.3 s, verilator 4.1 s, 24 s of CPU)``. The
+CPU time adds up the processes that their parents wait for, so a solver that a proof tool leaves
+running on its own is not counted, and a proof can show far less CPU time than wall-clock time.
 ``--times FILE`` writes the same figures as a table, one line for each part, and ``make ci`` writes
 ``build/times-ci.txt``.
 
@@ -97,11 +99,11 @@ Scheduling
 ~~~~~~~~~~
 
 One run of the runner takes the tests and proofs of all the kinds it is given on ``--jobs``
-workers. Each worker always starts the costliest part that is ready. The Verilator build of each
-testbench comes first, because the Verilator parts of its tests wait for it, and it compiles with
-half as many jobs as there are workers. Then come the other parts in the order of the CPU seconds
-that ``dv/tests/times.tsv`` gives them, and a part that the table does not name is placed by its
-time-out. ``dv/tests/times.tsv`` is a table that ``--times`` wrote in an earlier run of ``make
+workers. Each worker always starts the longest part that is ready. The Verilator build of each
+testbench comes first, the one with the most test time behind it leading, because the Verilator
+parts of its tests wait for it, and it compiles with half as many jobs as there are workers. Then
+come the other parts in the order of the wall-clock seconds that ``dv/tests/times.tsv`` gives
+them, and a part that the table does not name is placed by its time-out. ``dv/tests/times.tsv`` is a table that ``--times`` wrote in an earlier run of ``make
 ci``. Refresh it the same way when the tests change much (``cp build/times-ci.txt
 dv/tests/times.tsv``). It only sets the order, never a verdict.
 

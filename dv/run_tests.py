@@ -502,13 +502,16 @@ BUILD_COST = 1e9
 
 
 def read_costs(path):
-    """Return the CPU seconds of each (test, part) of an earlier run's times table."""
+    """Return the wall-clock seconds of each (test, part) of an earlier run's times table.
+
+    A part holds one worker for its wall-clock time, which is what the order needs. Its CPU time can
+    be less than it seems, because a process that its parent leaves running is not counted."""
     costs = {}
     if path and os.path.exists(path):
         for _, line in read_table(path):
             words = line.split()
             if len(words) == 4:
-                costs[(words[0], words[1])] = float(words[3])
+                costs[(words[0], words[1])] = float(words[2])
     return costs
 
 
@@ -693,7 +696,7 @@ def main():
     parser.add_argument("--results", help="file for one 'name verdict' line a test")
     parser.add_argument("--times", help="file for the wall-clock and CPU seconds of each part of each test")
     parser.add_argument("--costs", default="dv/tests/times.tsv",
-                        help="times table of an earlier run, whose CPU seconds set the order of the parts")
+                        help="times table of an earlier run, whose wall-clock seconds set the order of the parts")
     settings = parser.parse_args()
 
     os.chdir(ROOT)
@@ -841,7 +844,7 @@ def main():
     if settings.times:
         with open(settings.times, "w") as handle:
             handle.write("# Written by dv/run_tests.py --times: test, part (engine or kind), wall-clock seconds,\n"
-                         "# CPU seconds. --costs reads such a table to start the costliest parts first.\n")
+                         "# CPU seconds. --costs reads such a table to start the longest parts first.\n")
             for name, part, seconds, cpu_seconds in sorted(times, key=lambda row: -row[3]):
                 handle.write(f"{name}\t{part}\t{seconds:.1f}\t{cpu_seconds:.1f}\n")
     if known_failed:
