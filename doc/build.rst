@@ -24,9 +24,11 @@ Target                 What it does
                        undriven or multiply driven net
 ``make synth``         synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
                        slack, cell count and worst paths
-``make pnr``           synthesis and layout of ``DESIGN`` (``rds_chain_array`` or ``rds_top``) on
-                       ASAP7, outside continuous integration, with its slack at both corners,
-                       unrouted nets and DRC count
+``make pnr``           synthesis and layout of ``DESIGN`` (``rds_chain_array``, ``rds_array`` or
+                       ``rds_top``, which places the abstract of ``rds_array``) on ASAP7, outside
+                       continuous integration, with its slack at both corners, unrouted nets and
+                       DRC count
+``make pnr-report``    the figures of all three layouts, read again from their folders
 ``make model``         builds the C reference model
 ``make formal-ci``     every ``formal`` test of the test list, as ``make ci`` runs them
 ``make formal``        the same, then the longer proofs of ``formal/long.list`` (the band shape of
