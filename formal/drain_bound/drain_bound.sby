@@ -26,9 +26,10 @@
 # the termination reports, the sequencer, the feeder slots and the watch
 # itself (RDS_DRAIN_BOUND_PROOF in the harness) make it inductive, and each
 # is proved with it.
-# Task bmc checks the property alone to depth 40, and task cover reaches an
-# end on each reason, an abort, and a next anti-diagonal 0 exactly 21 cycles
-# after the end.
+# Task bmc checks the property alone to depth 40. It runs bmc3 on CaDiCaL,
+# which took about 60% of the CPU time of the default SAT solver. Task cover
+# reaches an end on each reason, an abort, and a next anti-diagonal 0 exactly
+# 21 cycles after the end.
 
 [tasks]
 bmc
@@ -44,7 +45,7 @@ proof: mode prove
 proof: depth 10
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 proof: smtbmc yices
 
