@@ -29,7 +29,8 @@
 # Task bmc checks the property alone to depth 40. It runs bmc3 on CaDiCaL,
 # which took about 60% of the CPU time of the default SAT solver. Task cover
 # reaches an end on each reason, an abort, and a next anti-diagonal 0 exactly
-# 21 cycles after the end.
+# 21 cycles after the end. Its model is not unrolled into the solver, which
+# saves about 40% of the CPU time on yices.
 
 [tasks]
 bmc
@@ -46,7 +47,7 @@ proof: depth 10
 
 [engines]
 bmc: abc bmc3 -c
-cover: smtbmc yices
+cover: smtbmc --nounroll yices
 proof: smtbmc yices
 
 [script]
