@@ -713,8 +713,8 @@ Proofs
        job once it has seen the job's squash, no header of a job after an
        error response to one of its writes, and loads no completion record
        whose squash it has seen since it took the completion
-     - k-induction at depth 1 (unbounded), and covers of every guarded case
-       to depth 13
+     - k-induction at depth 1 (unbounded) on bitwuzla, and covers of every
+       guarded case to depth 13 on yices
    * - ``reconf_dispatch_bmc``, ``reconf_dispatch_script``,
        ``reconf_dispatch_cover``
      - across partition changes, no job is offered to a group leader while
@@ -744,8 +744,9 @@ Proofs
        bytes of the next job's anti-diagonal 0 leave the core at most 21
        cycles after those of that anti-diagonal
      - one 64-wide group with the array reduced to its pipeline,
-       k-induction at depth 10 (unbounded), BMC of the property alone to
-       depth 40, and covers to depth 34
+       k-induction at depth 10 (unbounded) on yices, BMC of the property
+       alone to depth 40 with ABC's ``bmc3`` on CaDiCaL, and covers to
+       depth 34 on yices without unrolling
 
 The lane proofs (``pe_lanes_proof``, ``pe_cell_proof``) take the neighbour
 lanes as inputs, so they need the two cross-lane conditions of the
@@ -1173,11 +1174,11 @@ slots and on the watch. They are compiled in only for this task
 (``RDS_DRAIN_BOUND_PROOF``), and each is proved with the bound. The run took
 88 to 100 s with yices. With the bound set to 20 in a scratch copy, the
 induction failed, and the cover at exactly 21 cycles shows that the bound is
-tight. ``drain_bound_bmc`` checks the property alone to depth 40 (104 to
-146 s). ``drain_bound_cover`` reaches, to depth 34, a next anti-diagonal 0
-after an end on a Z-drop, on a trap other than an abort and on an abort (all
-at step 24), and on the last anti-diagonal (step 31), and one exactly 21
-cycles after the end (step 32), in 113 to 134 s.
+tight. ``drain_bound_bmc`` checks the property alone to depth 40.
+``drain_bound_cover`` reaches, to depth 34, a next anti-diagonal 0 after an
+end on a Z-drop, on a trap other than an abort and on an abort (all at step
+24), and on the last anti-diagonal (step 31), and one exactly 21 cycles after
+the end (step 32). Their CPU times are given under Proof engines.
 
 In simulation the sequencer's share is ``p_next_issue`` in ``rds_seq_chk``.
 From the cycle in which the running job stops or sends its abort marker, a
@@ -1185,6 +1186,83 @@ job offered in every cycle since, with its result taken within one cycle, no
 traceback block and its first residues waiting, issues its anti-diagonal 0
 within 5 cycles. The whole 21 cycles are timed at the core by the core
 testbench (``core_tb_depth``) and at the top level by ``top_flush``.
+
+Proof engines
+~~~~~~~~~~~~~
+
+Each proof task keeps its properties, assumptions and depth, and only the
+engine or solver that decides it was chosen for CPU time. A change was taken
+only when the task gave the same result (the same depth, the same unbounded
+status, or every cover point reached) and needed at least 25% less CPU.
+Every figure below is the user and system time of one SymbiYosys run of
+the task alone, as ``make formal-ci`` runs it, on the shared 8-core machine
+at a load average of 20 to 35 with at most three such runs at a time. The
+figures before are runs of the old engine beside the new one, except for
+``trap_point_cover``, whose figure comes from an earlier run of the whole
+test list. A run that passed the old engine's time without an answer was
+stopped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 13 13
+
+   * - Task
+     - Engine before
+     - Engine now
+     - CPU before
+     - CPU now
+   * - ``trap_point_cover``
+     - ``smtbmc bitwuzla``
+     - ``smtbmc yices``
+     - 481 s
+     - 37 s
+   * - ``drain_bound_bmc``
+     - ``abc bmc3``
+     - ``abc bmc3 -c`` (CaDiCaL)
+     - 94 s
+     - 55 s, 59 s
+   * - ``drain_bound_cover``
+     - ``smtbmc yices``
+     - ``smtbmc --nounroll yices``
+     - 88 s
+     - 54 s, 47 s
+
+Each changed task was also run on a scratch copy with a planted fault, and
+failed as it must. With the cover depth of ``trap_point_cover`` cut to 11,
+the cover at step 12 was reported unreached. With the bound of
+``drain_bound_bmc`` set to 20, the assertion failed at step 31. With the
+cover depth of ``drain_bound_cover`` cut to 32, the cover of exactly 21
+cycles was reported unreached.
+
+These were tried without a gain of 25%, and the tasks keep their engines:
+
+* ``pe_link_range`` (268 s): ``smtbmc bitwuzla -- --noincr`` passed in
+  184 s and in about 200 s, too close to the threshold to be taken. The
+  second figure is read from the process list, because the run's own count
+  missed the solver. Yices had no answer after 120 s and boolector after
+  230 s.
+* ``pe_link_edge_column`` (119 s): ``--noincr`` passed in 94 s.
+* ``pe_cell_proof``: ``--noincr`` had no answer after 85 s.
+* ``band_shape_proof``: yices had no answer after 110 s of solver time, and
+  ``--noincr`` after 300 s.
+* ``reconf_dispatch_cover_traps`` (143 s): ``smtbmc --nounroll yices``
+  passed in 122 s. Bitwuzla had reached one cover of nine after 135 s.
+* ``reconf_dispatch_script_traps``: ``abc bmc3 -c`` had not reached depth 32
+  after 180 s.
+* ``reconf_dispatch_bmc``: ``abc bmc3 -c`` passed in 157 s, against 210 s
+  in an earlier run. The old engine was not run beside it.
+* ``drain_bound_proof`` (63 s): ``smtbmc --nounroll yices`` passed in 65 s.
+  ``abc pdr`` had not decided it after 70 s.
+* ``drain_bound_cover``: boolector had reached no cover after 90 s.
+* ``trap_point_cover``: boolector was stopped after 35 s, with the cover of
+  step 12 still open.
+* ``completion_order_bmc``: ABC cannot take its model, which keeps
+  undefined bits that only ``setundef`` would turn into free inputs, and
+  that changes the model. ``smtbmc --nounroll yices`` had not finished
+  after 56 s.
+
+The other tasks of the list were not tried. The Yosys scripts of the tasks
+were left as they are.
 
 Netlists
 --------
