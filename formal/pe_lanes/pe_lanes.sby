@@ -47,6 +47,8 @@
 # which side of q2 - q1 it lies. The link tasks take these facts and cut the
 # spread itself to a free value. The fact tasks restart the solver for each
 # check, because it only rewrites the products well on a fresh problem.
+# Task link_gaps runs on yices, which decides it in under a fifth of the CPU
+# time of bitwuzla.
 #
 # Tasks link_spread_reg and link_spread_next show the five facts that the
 # cut tasks take on the spread, on the true spread of d_i and its register,
@@ -100,7 +102,10 @@ cell_cover: depth 4
 
 [engines]
 ~facts: smtbmc bitwuzla
-facts: smtbmc bitwuzla -- --noincr
+facts:
+~link_gaps: smtbmc bitwuzla -- --noincr
+link_gaps: smtbmc yices -- --noincr
+--
 
 [script]
 prove: read_slang rds_defs.vh rds_pe.v rds_pe_lanes_prop.sv --top rds_pe_lanes_prop
