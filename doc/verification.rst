@@ -611,7 +611,7 @@ Proofs
      - the facts about the spread of the two gap pieces that the link
        proofs take in place of the spread itself, as facts of the function
      - combinational checks, and induction at depth 1 over a counted row
-       (unbounded)
+       (unbounded), ``pe_link_gaps`` on yices and the others on bitwuzla
    * - ``pe_link_spread_reg``, ``pe_link_spread_next``
      - the same facts on the spread of the PE's anti-diagonal and on its
        register
@@ -1196,11 +1196,11 @@ only when the task gave the same result (the same depth, the same unbounded
 status, or every cover point reached) and needed at least 25% less CPU.
 Every figure below is the user and system time of one SymbiYosys run of
 the task alone, as ``make formal-ci`` runs it, on the shared 8-core machine
-at a load average of 20 to 35 with at most three such runs at a time. The
+at a load average of 6 to 35 with at most three such runs at a time. The
 figures before are runs of the old engine beside the new one, except for
 ``trap_point_cover``, whose figure comes from an earlier run of the whole
-test list. A run that passed the old engine's time without an answer was
-stopped.
+test list. A run without an answer was stopped once it could no longer
+save 25%, or sooner where another engine had already done so.
 
 .. list-table::
    :header-rows: 1
@@ -1215,7 +1215,7 @@ stopped.
      - ``smtbmc bitwuzla``
      - ``smtbmc yices``
      - 481 s
-     - 37 s
+     - 37 s, 31 s
    * - ``drain_bound_bmc``
      - ``abc bmc3``
      - ``abc bmc3 -c`` (CaDiCaL)
@@ -1226,13 +1226,19 @@ stopped.
      - ``smtbmc --nounroll yices``
      - 88 s
      - 54 s, 47 s
+   * - ``pe_link_gaps``
+     - ``smtbmc bitwuzla -- --noincr``
+     - ``smtbmc yices -- --noincr``
+     - 81 s
+     - 16 s, 8 s
 
 Each changed task was also run on a scratch copy with a planted fault, and
 failed as it must. With the cover depth of ``trap_point_cover`` cut to 11,
 the cover at step 12 was reported unreached. With the bound of
 ``drain_bound_bmc`` set to 20, the assertion failed at step 31. With the
 cover depth of ``drain_bound_cover`` cut to 32, the cover of exactly 21
-cycles was reported unreached.
+cycles was reported unreached. With the lower end of the lane range in
+``pe_link_gaps`` raised from -126 to -125, the base case failed.
 
 These were tried without a gain of 25%, and the tasks keep their engines:
 
@@ -1242,24 +1248,33 @@ These were tried without a gain of 25%, and the tasks keep their engines:
   missed the solver. Yices had no answer after 120 s and boolector after
   230 s.
 * ``pe_link_edge_column`` (119 s): ``--noincr`` passed in 94 s.
+* ``pe_link_column`` (105 s): ``--noincr`` passed in 87 s.
+* ``pe_link_row`` (88 s): ``--noincr`` had no answer after 85 s.
+* ``pe_link_spread_next``: yices and boolector, each with ``--noincr``, had
+  no answer after 115 s.
+* ``seq_bnd_lane_proof``: yices with ``--noincr`` had no answer after 103 s.
 * ``pe_cell_proof``: ``--noincr`` had no answer after 85 s.
 * ``band_shape_proof``: yices had no answer after 110 s of solver time, and
-  ``--noincr`` after 300 s.
+  ``--noincr`` after 300 s. ABC cannot take its model, which keeps undefined
+  bits, so ``abc pdr`` was not run.
 * ``reconf_dispatch_cover_traps`` (143 s): ``smtbmc --nounroll yices``
   passed in 122 s. Bitwuzla had reached one cover of nine after 135 s.
 * ``reconf_dispatch_script_traps``: ``abc bmc3 -c`` had not reached depth 32
   after 180 s.
-* ``reconf_dispatch_bmc``: ``abc bmc3 -c`` passed in 157 s, against 210 s
-  in an earlier run. The old engine was not run beside it.
+* ``reconf_dispatch_bmc`` (125 s): ``abc bmc3 -c`` passed in 110 s, and in
+  157 s at a higher load.
 * ``drain_bound_proof`` (63 s): ``smtbmc --nounroll yices`` passed in 65 s.
-  ``abc pdr`` had not decided it after 70 s.
+  ``abc pdr`` had not decided it after 70 s. With the bound set to 20, the
+  ``--nounroll`` run found the failing assertion but then stopped on a
+  broken pipe while writing the trace, so it ended in an error rather than a
+  failure.
 * ``drain_bound_cover``: boolector had reached no cover after 90 s.
 * ``trap_point_cover``: boolector was stopped after 35 s, with the cover of
   step 12 still open.
-* ``completion_order_bmc``: ABC cannot take its model, which keeps
-  undefined bits that only ``setundef`` would turn into free inputs, and
-  that changes the model. ``smtbmc --nounroll yices`` had not finished
-  after 56 s.
+* ``completion_order_bmc``: ABC cannot take its model either. Only
+  ``setundef`` would turn its undefined bits into free inputs, and that
+  changes the model. ``smtbmc --nounroll yices`` had not finished after
+  56 s.
 
 The other tasks of the list were not tried. The Yosys scripts of the tasks
 were left as they are.
