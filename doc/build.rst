@@ -109,10 +109,11 @@ them, and a part that the table does not name is placed by its time-out. ``dv/te
 ci``. Refresh it the same way when the tests change much (``cp build/times-ci.txt
 dv/tests/times.tsv``). It only sets the order, never a verdict.
 
-The time-outs of the test list hold on 4 or more workers. On fewer, every time-out, and the
-limit of a Verilator build, is multiplied by 4 divided by the number of workers, because a build
-then compiles on one job and ``top_tb_reduced_store`` runs its own two workers beside the others.
-``--timeout-scale`` sets the factor.
+The time-outs of the test list hold on 4 or more cores. On fewer, every time-out, and the limit of
+a Verilator build, is multiplied by 4 divided by the number of cores the runner may use, because a
+build then compiles on one job and ``top_tb_reduced_store`` runs its own two workers beside the
+others. ``--timeout-scale`` sets the factor. ``make mutants`` sets it to 1, because each mutant's
+test runs alone on a core.
 
 A test that also runs in Verilator uses one model built for its testbench, with a limit of 1,800 s
 (``--build-timeout``). The model's C++ is compiled at the optimization levels that the Simulators

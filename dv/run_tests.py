@@ -492,9 +492,9 @@ class Scheduler:
             thread.join()
 
 
-# The time-outs of the test list hold on this many workers. On fewer, a Verilator build has fewer
+# The time-outs of the test list hold on this many cores. On fewer, a Verilator build has fewer
 # jobs and a test that nests a run of its own has fewer cores, so every time-out grows.
-TIMEOUT_WORKERS = 4
+TIMEOUT_CORES = 4
 
 # A Verilator build goes ahead of every test, because the Verilator parts of its tests wait for it,
 # and the build with the most waiting behind it goes first
@@ -680,7 +680,7 @@ def main():
                         help="workers; by default one a CPU, but no more than one a 1.5 GB of free memory")
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds a test")
     parser.add_argument("--timeout-scale", type=float,
-                        help=f"factor on every time-out; by default {TIMEOUT_WORKERS} / workers, at least 1")
+                        help=f"factor on every time-out; by default {TIMEOUT_CORES} / cores, at least 1")
     parser.add_argument("--build-timeout", type=float, default=1800,
                         help="wall-clock seconds for the Verilator build of one testbench")
     parser.add_argument("--engine", choices=("listed", "simulator", "verilator", "both"),
@@ -703,7 +703,7 @@ def main():
     global build_jobs
     build_jobs = max(1, settings.jobs // 2)
     if settings.timeout_scale is None:
-        settings.timeout_scale = max(1.0, TIMEOUT_WORKERS / max(1, settings.jobs))
+        settings.timeout_scale = max(1.0, TIMEOUT_CORES / len(os.sched_getaffinity(0)))
     settings.build = os.path.abspath(settings.build)
     if settings.coverage:
         folder = os.path.abspath(settings.coverage)

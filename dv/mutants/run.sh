@@ -80,8 +80,9 @@ run_one() {
   if [[ "$listed $waived" =~ timeout=([0-9]+) ]]; then
     limit=${BASH_REMATCH[1]}
   fi
+  # Each mutant's test has a core of its own, so its limit is not scaled for the cores
   (cd "$work" && python3 dv/run_tests.py --only "$test_name" --kinds sim,c,formal --known /dev/null \
-    --engine "${TEST_ENGINE:-simulator}" --jobs 1 --timeout "$limit" --build "$work/build/tests" \
+    --engine "${TEST_ENGINE:-simulator}" --jobs 1 --timeout "$limit" --timeout-scale 1 --build "$work/build/tests" \
     --results "$work/results.tsv") \
     > "$work/mutant.log" 2>&1
   local verdict
