@@ -734,11 +734,59 @@ same machine.
      - 51 to 123 s, 53 to 104 s of CPU
      - under 6 s each
 
-With coverage on, ``.ci/run`` took 35 minutes 40 seconds on the 8-core
-machine with nothing else running, against the 30 minutes it aims at. The
-Verilator build of the top-level testbench took 1,456 s of that, and the
-core's 1,304 s, both beside the simulator runs and the proofs. An earlier
-version with fewer proofs took 29 minutes 44 seconds.
+Run time of continuous integration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` must end within 100 minutes on a 2-core machine and aims at 30
+minutes on 8 cores. ``make ci`` therefore runs its tests and proofs on one
+pool of workers, one a core, in which the Verilator builds start first and
+every other part in the order of its time in ``dv/tests/times.tsv`` (Building
+and testing, Scheduling), and each ``sim`` test runs only in the engines that
+the test list names (Simulators above). Before this, every ``sim`` test ran
+in both engines, and the proofs ran on a second pool beside the tests, each
+pool as wide as the machine, so the 8-core machine stood at a load of 70 to
+90. That version took 37 minutes 20 seconds and 250 minutes of CPU time on 8
+cores, and could not have ended within 120 minutes on 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Run
+     - Wall-clock time
+     - CPU time
+     - Checks
+   * - 2 cores (``taskset -c 0,1``), commit "Name the engines of every sim
+       test in the test list"
+     - 77 min 8 s
+     - 135 min
+     - 208 passed, 0 failed
+   * - 8 cores, this version
+     - CI_EIGHT_WALL
+     - CI_EIGHT_CPU
+     - CI_EIGHT_CHECKS
+
+Both runs were made on a clean clone with an empty ``HOME``. The 2-core run
+had cores 0 and 1 to itself, because every other process of the machine was
+moved to the other six cores while it ran. CI_EIGHT_LOAD
+
+The 2-core run was made on an earlier commit of this version. Its last 12
+minutes were one mutant, m039, whose time-out of 240 s
+the runner had scaled by 4 for the cores, while the other core stood idle;
+the mutants now run with their own limits unscaled. Since then two trap point
+covers, the drain bound BMC and covers and ``pe_link_gaps`` moved to faster
+solvers (Proof engines below), about 600 s of CPU less, four tests joined
+``make test-reduced`` (about 230 s more), the seam and length assertions of
+the chain switch and sequencer checkers were added, and the queue's squash
+compare was rewritten. The 2-core run of this version itself was not made.
+
+In the 2-core run the lint took about 2 minutes, the tests and proofs 59
+minutes (the Verilator builds 1,330 s of one core, the proofs 3,440 s, the
+Verilator runs 1,460 s and the simulator runs 330 s, in wall-clock time of a
+worker), and the coverage merge, the design check and the mutants the rest.
+A top-level test takes about a third of the CPU time in Verilator that it
+takes in the simulator (``top_reconf_stress`` 15 s against 52 s), which is
+why the long top-level tests run in Verilator alone.
 
 Proofs
 ------

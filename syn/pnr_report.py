@@ -119,13 +119,20 @@ def last_metrics(log_dir, times):
     return {}
 
 
+def report_text(path, check, report):
+    """The text of a report, or None after a failed verdict of the check when it is missing"""
+    if not os.path.isfile(path):
+        report.verdict(check, False, f"{path} not found")
+        return None
+    with open(path) as handle:
+        return handle.read()
+
+
 def read_ring(path, report):
     """Start, end and slack of each path of the ring report"""
-    if not os.path.isfile(path):
-        report.verdict("ring-path", False, f"{path} not found")
+    text = report_text(path, "ring-path", report)
+    if text is None:
         return
-    with open(path) as handle:
-        text = handle.read()
     paths = re.findall(
         r"Startpoint: (\S+).*?Endpoint: (\S+).*?Path Type: (\w+).*?(?:Corner|Scene): (\w+).*?^\s*(-?[\d.]+)\s+slack",
         text,
@@ -142,21 +149,20 @@ def read_ring(path, report):
 
 def read_fold(path, report):
     """Check that both ends of the PE chain sit near the ring edge"""
-    if not os.path.isfile(path):
-        report.verdict("fold", False, f"{path} not found")
+    text = report_text(path, "fold", report)
+    if text is None:
         return
     die = None
     units = {}
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if words[:1] == ["die_um"] and len(words) == 5:
-                die = [float(word) for word in words[1:]]
-            elif words[:1] == ["unit"] and len(words) == 9:
-                units[int(words[1])] = (float(words[5]), float(words[6]), float(words[8]))
-            elif words != ["ring_edge", "bottom"]:
-                report.verdict("fold", False, f"{path}:{number} cannot be read: {line.strip()}")
-                return
+    for number, line in enumerate(text.splitlines(), 1):
+        words = line.split()
+        if words[:1] == ["die_um"] and len(words) == 5:
+            die = [float(word) for word in words[1:]]
+        elif words[:1] == ["unit"] and len(words) == 9:
+            units[int(words[1])] = (float(words[5]), float(words[6]), float(words[8]))
+        elif words != ["ring_edge", "bottom"]:
+            report.verdict("fold", False, f"{path}:{number} cannot be read: {line.strip()}")
+            return
     if die is None or len(units) != FOLD_UNITS:
         report.verdict("fold", False, f"{path} has no die line or {len(units)} of {FOLD_UNITS} units")
         return
@@ -172,11 +178,9 @@ def read_fold(path, report):
 
 def read_crossings(path, report):
     """Start, end and slack of each crossing between arrays"""
-    if not os.path.isfile(path):
-        report.verdict("crossing", False, f"{path} not found")
+    text = report_text(path, "crossing", report)
+    if text is None:
         return
-    with open(path) as handle:
-        text = handle.read()
     arrays = re.search(r"^arrays (\d+)$", text, re.MULTILINE)
     if arrays is None or int(arrays.group(1)) != ARRAYS:
         report.verdict("crossing", False, f"{path} does not list {ARRAYS} arrays")
