@@ -7,7 +7,10 @@ shift
 units=("$@")
 file_list=${FILE_LIST:-rtl/$top.f}
 netlist=${NETLIST:-build/synth/$top/$top.v}
-stages_dir=${STAGES_DIR-$(dirname "$netlist")/stages}
+source_netlist=${SOURCE_NETLIST:-}
+read -ra hard_units <<< "${HARD_UNITS:-}"
+rtl_netlist=${source_netlist:-$netlist}
+stages_dir=${STAGES_DIR-$(dirname "$rtl_netlist")/stages}
 out_dir=${OUT_DIR:-build/equiv/$top}
 threads=${THREADS:-2}
 budget_s=${BUDGET_S:-3600}
@@ -15,7 +18,7 @@ budget_gb=${BUDGET_GB:-8}
 platform=${PLATFORM_DIR:-${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}/platforms/asap7}
 
 # Check inputs
-for file in "$file_list" "$netlist"; do
+for file in "$file_list" "$netlist" $source_netlist; do
   [[ -f $file ]] || { echo "equiv: $file not found" >&2; exit 2; }
 done
 if [[ -n $stages_dir && ! -d $stages_dir ]]; then
@@ -75,7 +78,7 @@ netlist_modules() {
     pass == 2 && /^module / { keep = (name in wanted) }
     pass == 2 && keep { print }
     pass == 2 && /^endmodule/ { keep = 0 }
-  ' "$netlist" "$netlist"
+  ' "$rtl_netlist" "$rtl_netlist"
 }
 
 # Prove one job: the design or one unit of it
@@ -107,7 +110,7 @@ prove() {
   # Take the netlist side
   netlist_modules "$job_top" "${boxes[@]}" > "$work/in/net.v"
   if ! grep -q "^module $job_top\b" "$work/in/net.v"; then
-    echo "FAIL  equiv-$job_top  (module not in $netlist)"
+    echo "FAIL  equiv-$job_top  (module not in $rtl_netlist)"
     return 1
   fi
   local hints=()
@@ -162,21 +165,121 @@ EOF
   return 1
 }
 
+# Copy a netlist without the cells that carry no logic
+strip_physical() {
+  awk '
+    /^  (TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*_ASAP7_75t_[RLS]L? / { skip = 1 }
+    !skip { print }
+    skip && /\);/ { skip = 0 }
+  ' "$1"
+}
+
+# Write the ports of the hard units, as the top job's reference has them
+hard_boxes() {
+  awk -v hard="${hard_units[*]}" '
+    BEGIN { n = split(hard, names, " "); for (i = 1; i <= n; i++) wanted[names[i]] = 1 }
+    /^\(\* blackbox \*\)/ { pending = $0; next }
+    /^module / { name = $2; sub(/[ (;].*/, "", name); keep = (name in wanted); if (keep && pending != "") print pending }
+    { pending = "" }
+    keep { print }
+    /^endmodule/ { keep = 0 }
+  ' "$out_dir/$top/in/ref.v.boxes"
+}
+
+# Prove the routed netlist against the netlist the layout started from
+# The layout only buffers, resizes and clones gates, so every register keeps
+# its name and the two are compared register by register.
+prove_layout() {
+  local work
+  work=$(realpath -m "$out_dir/$top.layout")
+  rm -rf "$work"
+  mkdir -p "$work/in"
+
+  # Take both netlists
+  strip_physical "$source_netlist" > "$work/in/source.v"
+  strip_physical "$netlist" > "$work/in/net.v"
+  echo "// hard units" > "$work/in/boxes.v"
+  if [[ ${#hard_units[@]} -gt 0 ]]; then
+    if [[ ! -f $out_dir/$top/in/ref.v.boxes ]]; then
+      echo "FAIL  equiv-$top-layout  (no ports of the hard units, the top job wrote no reference)"
+      return 1
+    fi
+    hard_boxes >> "$work/in/boxes.v"
+    local unit
+    for unit in "${hard_units[@]}"; do
+      if ! grep -q "^module $unit\b" "$work/in/boxes.v"; then
+        echo "FAIL  equiv-$top-layout  (no ports of $unit in the top job's reference)"
+        return 1
+      fi
+    done
+  fi
+
+  # Write the job
+  cat > "$work/job.yaml" << EOF
+input_paths:
+  - ['in/source.v', 'in/boxes.v']
+  - ['in/net.v', 'in/boxes.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: $(yaml_list "${libs[@]}" "${macro_libs[@]}")
+registers: paired
+mode: strict
+clock: ['clk']
+threads: $threads
+budget_wall_s: $budget_s
+budget_rss_gb: $budget_gb
+report_json: report.json
+log_file: eqcheck.log
+EOF
+
+  # Run it
+  local start=$SECONDS status
+  echo "equiv: proving $netlist against $source_netlist (hard units: ${hard_units[*]:-none}, registers paired)"
+  (cd "$work" && eqcheck --config job.yaml > run.log 2>&1)
+  status=$?
+  local seconds=$((SECONDS - start))
+  local cells
+  cells=$(grep -cE '^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s' "$work/in/net.v")
+  echo "$top.layout $status $seconds $cells paired" >> "$out_dir/results.txt"
+  if [[ $status -eq 0 ]]; then
+    echo "PASS  equiv-$top-layout  ($seconds s, $cells cells)"
+    return 0
+  fi
+  echo "FAIL  equiv-$top-layout  (exit $status after $seconds s, log $work/run.log)"
+  grep -i 'verdict' "$work/run.log" | tail -n 2 | sed 's/^/      /'
+  return 1
+}
+
 mkdir -p "$out_dir"
 : > "$out_dir/results.txt"
-echo "equiv: $netlist against $file_list, top $top"
 overall=0
-if [[ ${#units[@]} -eq 0 ]]; then
-  prove "$top" || overall=1
+
+# Prove the synthesized netlist against the RTL
+# Each unit boxes the other units, and the top boxes them all. Hard units are
+# boxes in every job and are proved with their own netlists.
+echo "equiv: $rtl_netlist against $file_list, top $top"
+if [[ ${#hard_units[@]} -gt 0 ]]; then
+  echo "equiv: hard units, boxed here: ${hard_units[*]}"
+fi
+soft_units=()
+for unit in "${units[@]}"; do
+  [[ " ${hard_units[*]} " == *" $unit "* ]] || soft_units+=("$unit")
+done
+if [[ ${#soft_units[@]} -eq 0 ]]; then
+  prove "$top" "${hard_units[@]}" || overall=1
 else
-  # Each unit boxes the other units, and the top boxes them all
-  for unit in "${units[@]}" "$top"; do
-    others=()
-    for other in "${units[@]}" "$top"; do
+  for unit in "${soft_units[@]}" "$top"; do
+    others=("${hard_units[@]}")
+    for other in "${soft_units[@]}" "$top"; do
       [[ $other != "$unit" ]] && others+=("$other")
     done
     prove "$unit" "${others[@]}" || overall=1
   done
 fi
-echo "equiv: results in $out_dir/results.txt (job, exit, seconds, cells, golden x)"
+
+# Prove the routed netlist against the synthesized one
+if [[ -n $source_netlist ]]; then
+  prove_layout || overall=1
+fi
+echo "equiv: results in $out_dir/results.txt (job, exit, seconds, cells, golden x or registers)"
 exit $overall
