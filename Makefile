@@ -122,18 +122,22 @@ DESIGN_KEEP_rds_top = $(DESIGN_UNITS_rds_top) rds_feeder
 DESIGN_KEEP_rds_chain_array = $(DESIGN_UNITS_rds_chain_array)
 GATES_DIR = $(BUILD_DIR)/gates/$(DESIGN)
 NETLIST ?= $(GATES_DIR)/synth/$(DESIGN).v
-STAGES_DIR ?= $(dir $(NETLIST))stages
+# A routed netlist of make pnr is proved through the netlist that its layout started from
+SOURCE_NETLIST ?= $(if $(filter %/6_final.v,$(NETLIST)),$(dir $(NETLIST))1_2_yosys.v)
+STAGES_DIR ?= $(if $(SOURCE_NETLIST),$(abspath $(dir $(NETLIST))../../../../synth/stages),$(dir $(NETLIST))stages)
+HARD_UNITS ?=
 EQUIV_UNITS ?= $(DESIGN_UNITS_$(DESIGN))
 GATE_JOBS ?= 2
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gates-netlist:
-	@STAGES=1 FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(DESIGN_KEEP_$(DESIGN))" \
+	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(DESIGN_KEEP_$(DESIGN))" \
 	  OUT_DIR=$(GATES_DIR)/synth $(SYNTH_RUN) $(DESIGN)
 
 equiv:
-	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) NETLIST=$(NETLIST) STAGES_DIR=$(STAGES_DIR) \
+	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) NETLIST=$(NETLIST) SOURCE_NETLIST=$(SOURCE_NETLIST) \
+	  HARD_UNITS="$(HARD_UNITS)" STAGES_DIR=$(STAGES_DIR) \
 	  OUT_DIR=$(GATES_DIR)/equiv $(EQUIV_RUN) $(DESIGN) $(EQUIV_UNITS)
 
 gates:
