@@ -103,9 +103,12 @@ synth:
 DESIGN ?= rds_chain_array
 NUM_CORES ?= 4
 PNR_KEEP_rds_top = rds_pe
+# The PE is kept so that the synthesized netlist is proved unit by unit, and the
+# routed one against it
+PNR_KEEP_rds_chain_array = rds_pe
 
 pnr:
-	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES=$(PNR_KEEP_$(DESIGN)) NUM_CORES=$(NUM_CORES) \
+	@STAGES=1 FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES=$(PNR_KEEP_$(DESIGN)) NUM_CORES=$(NUM_CORES) \
 	  OUT_DIR=$(BUILD_DIR)/pnr/$(DESIGN) $(PNR_RUN) $(DESIGN); status=$$?; \
 	python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(DESIGN) || status=1; exit $$status
 
@@ -132,7 +135,7 @@ CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gates-netlist:
-	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(DESIGN_KEEP_$(DESIGN))" \
+	@STAGES=1 FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(DESIGN_KEEP_$(DESIGN))" \
 	  OUT_DIR=$(GATES_DIR)/synth $(SYNTH_RUN) $(DESIGN)
 
 equiv:
