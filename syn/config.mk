@@ -34,6 +34,14 @@ export PLACE_DENSITY ?= 0.62
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 5
 
+# Hold repair on the routed wires
+# The flow's last hold repair runs on global-route estimates, and a path of
+# two registers with no logic between them moved by more than its margin once
+# the routed wires were extracted. A hook after detailed routing repairs hold
+# again on extracted wires at both corners.
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)/../tools/pnr_hold.tcl
+export ROUTED_HOLD_MARGIN ?= 5
+
 # Report hook
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_figures.tcl
 
