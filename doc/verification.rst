@@ -1108,13 +1108,46 @@ Design                 Job                     Cells      Time      Open values
 
 The whole of ``rds_chain_array`` (488,140 cells) in one job gave no answer.
 The checker dropped the stages as hints after about 600 s, for its share of
-time and memory, and the job was stopped after 1,946 s at about 6 GB. The
-routed netlist of ``rds_chain_array`` from the layout flow is flat, so it can
-only be proved as a whole. ``make equiv DESIGN=rds_chain_array
-EQUIV_UNITS=`` on it (566,202 cell instances, no stages) ended after 1,301 s
-with exit 2, no answer. The checker found no relation between the registers
-and asks for the reset (``rst_n`` at 0) to be named, which the job does not
-do yet.
+time and memory, and the job was stopped after 1,946 s at about 6 GB. A
+routed netlist is flat and larger still. A job of the routed netlist of
+``rds_chain_array`` against the RTL as a whole (566,202 cell instances, no
+stages) ended after 1,301 s with exit 2, no answer.
+
+A routed netlist is therefore proved as a chain of two links. The layout
+starts from a netlist synthesized with ``rds_pe`` kept and with the stages
+written (``make pnr``), and that netlist is proved against the RTL unit by
+unit, as above. The routed netlist is then proved against that synthesized
+netlist in one more job, gate to gate. The layout only buffers, resizes and
+clones gates and keeps every register and its name, so this job pairs the
+registers of the two netlists by name and needs every pair to take the same
+next value from the first cycle. Neither side is the RTL, and no register
+may be merged, moved or dropped. ``make equiv DESIGN=rds_chain_array
+NETLIST=...`` runs both links when ``NETLIST`` is the ``6_final.v`` of a
+layout, and finds the synthesized netlist beside it (``1_2_yosys.v``, the
+flow's copy). Together the links prove the routed netlist equal to the RTL.
+
+=============================  ===============================  ===============================
+Netlist                        Made by                          Proved against
+=============================  ===============================  ===============================
+``rds_top``, 11 units kept     ``make gates-netlist``           the RTL, unit by unit
+``rds_chain_array``, PE kept   ``make gates-netlist``           the RTL, unit by unit
+``rds_chain_array``, PE kept   ``make pnr``, synthesis          the RTL, unit by unit
+``rds_chain_array``, routed    ``make pnr``                     the netlist of the line above,
+                                                                registers paired by name
+=============================  ===============================  ===============================
+
+A block that is laid out on its own and placed in a larger layout is a
+hard unit (``HARD_UNITS``). It is a black box in every job of its parent's
+chain, on both sides of the gate-to-gate job, and its own routed netlist is
+proved by its own chain. Without that proof the parent's chain says nothing
+about the block's contents.
+
+The gate-to-gate job was checked on a small design of a top with eight
+copies of a kept module, laid out by ``make pnr``'s flow. It passed, and it
+failed with exit 1 when one XOR2 cell of the routed netlist was changed to
+XNOR2 and when the names of two registers were swapped. The box handling of
+hard units was run only on a netlist against itself, because no layout with
+a hard block existed yet.
 
 The same netlist of ``rds_top`` runs in the simulator with the ASAP7 cell
 models and no timing, from unknown register values:
