@@ -1176,15 +1176,18 @@ models and no timing, from unknown register values:
    * - ``gates_top_reset_mid_tb``
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
 
-``make gates DESIGN=rds_top`` ran the four tests two at a time, and all
-passed: ``gates_xstart`` in 17.3 s, ``gates_top_one_queue`` in 59.9 s,
-``gates_top_tb_directed`` in 102.5 s and ``gates_top_reset_mid_tb`` in
-103.7 s. An earlier version of ``top_tb_directed`` stopped in the case
+``make gates DESIGN=rds_top`` ran the four tests two at a time on a netlist
+of the present RTL from ``make gates-netlist DESIGN=rds_top``, and all
+passed: ``gates_xstart`` in 25.0 s, ``gates_top_one_queue`` in 62.9 s,
+``gates_top_tb_directed`` in 95.6 s and ``gates_top_reset_mid_tb`` in
+87.2 s. An earlier version of ``top_tb_directed`` stopped in the case
 ``top_tb_zdrop_first_256`` with this store, in the netlist as in the RTL.
 The test was at fault. The case before it on queue 0 needs 799
 anti-diagonals, so with a store of 512 it traps with TB_DEPTH and halts the
 queue, and the test never skipped it. The test now waits for that halt and
-sends SKIP.
+sends SKIP. On the netlist the mended test checked its nine traceback jobs
+and 53 operation records in 15,448 cycles, with the two TB_DEPTH halts it
+expects.
 
 The close and statistics tests of the top-level testbench watch checkers
 and result writer signals by their RTL names. ``top_gates.f`` defines
