@@ -1080,30 +1080,30 @@ constant), the job lets the netlist take any value there, and its log says
 so. To see that a job can fail, one AND2 cell of a netlist of ``rds_maxz``
 was changed to OR2 by hand. Its job exited with 1 and named that cell.
 
-The table gives the proofs of ``make equiv DESIGN=rds_top`` and ``make equiv
-DESIGN=rds_chain_array``, each on the netlist that synthesis wrote with the
-settings of ``make gates-netlist``, two threads a job on the shared 8-core
-machine. The ``rds_top`` jobs ran on the RTL of this version, and the
-``rds_chain_array`` jobs on the RTL before the traceback engine's job ready
-lost its reset term. Cells are those of the job's own netlist modules, with
+The table gives the proofs of ``make equiv DESIGN=rds_top`` on the netlist
+of ``make gates-netlist DESIGN=rds_top``, and of the first link of ``make
+equiv DESIGN=rds_chain_array`` on the netlist that ``make pnr
+DESIGN=rds_chain_array`` synthesized, which has the same settings. Both
+netlists are of the RTL of this version, and each job had two threads on the
+shared 8-core machine. Cells are those of the job's own netlist modules, with
 the units below it as boxes. Every job exited with 0.
 
 =====================  ======================  =========  ========  ============
 Design                 Job                     Cells      Time      Open values
 =====================  ======================  =========  ========  ============
 ``rds_top``            ``rds_pe``              5,383      11 s      none
-``rds_top``            ``rds_array``           34,303     12 s      none
-``rds_top``            ``rds_chain``           24,943     9 s       none
-``rds_top``            ``rds_maxz``            7,588      2 s       any value
-``rds_top``            ``rds_tb``              135,154    130 s     any value
-``rds_top``            ``rds_qmgr``            57,813     45 s      none
-``rds_top``            ``rds_trap``            19,942     10 s      none
-``rds_top``            ``rds_wrback``          11,789     3 s       none
+``rds_top``            ``rds_array``           34,303     10 s      none
+``rds_top``            ``rds_chain``           24,943     8 s       none
+``rds_top``            ``rds_maxz``            7,588      1 s       any value
+``rds_top``            ``rds_tb``              135,154    311 s     any value
+``rds_top``            ``rds_qmgr``            57,813     42 s      none
+``rds_top``            ``rds_trap``            19,942     14 s      none
+``rds_top``            ``rds_wrback``          11,789     5 s       none
 ``rds_top``            ``rds_profile``         25,806     15 s      none
 ``rds_top``            ``rds_rdma``            7,308      3 s       any value
-``rds_top``            ``rds_top``, feeders    84,390     66 s      any value
-``rds_chain_array``    ``rds_pe``              6,076      9 s       none
-``rds_chain_array``    ``rds_chain_array``     99,196     121 s     none
+``rds_top``            ``rds_top``, feeders    84,390     48 s      any value
+``rds_chain_array``    ``rds_pe``              6,076      5 s       none
+``rds_chain_array``    ``rds_chain_array``     99,499     68 s      none
 =====================  ======================  =========  ========  ============
 
 The whole of ``rds_chain_array`` (488,140 cells) in one job gave no answer.
