@@ -10,10 +10,11 @@ proc report_routed_hold { when } {
   }
 }
 
-# Extract the routed wires as the final report does
-set_propagated_clock [all_clocks]
+# Extract the routed wires for timing
+# Without -for_timing the extraction reaches timing only through SPEF
+# (LPN-0014), and the reports would see no wires at all.
 define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
+extract_parasitics -for_timing -ext_model_file $::env(RCX_RULES)
 report_routed_hold before
 foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -format full_clock_expanded
@@ -24,8 +25,8 @@ repair_routed_timing -hold_margin $::env(ROUTED_HOLD_MARGIN) \
   -extract_args [list -ext_model_file $::env(RCX_RULES)]
 
 # Extract again for the reports
-# The repair leaves its own working parasitics in the session.
-extract_parasitics -ext_model_file $::env(RCX_RULES)
+# The repair leaves its own working parasitics in the session (RCX-0916).
+extract_parasitics -for_timing -ext_model_file $::env(RCX_RULES)
 report_routed_hold after
 foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -format full_clock_expanded
