@@ -203,7 +203,9 @@ Target                     What it does
 ``make gates-netlist``     synthesizes ``DESIGN`` with its units kept apart and the stages that
                            the equivalence checker reads, into ``build/gates/DESIGN/synth``
 ``make equiv``             proves ``NETLIST`` equal to the RTL, unit by unit where
-                           ``EQUIV_UNITS`` names units, else as a whole
+                           ``EQUIV_UNITS`` names units, else as a whole. A routed
+                           netlist is proved through the synthesized netlist of its
+                           layout
 ``make gates``             runs the tests of ``dv/tb/gates/gates.list`` on the netlist of
                            ``rds_top`` in the simulator, with the platform's cell models and no
                            timing
@@ -214,23 +216,30 @@ Variable            Effect
 ==================  ============================================================================
 ``NETLIST``         the netlist, ``build/gates/DESIGN/synth/DESIGN.v`` by default. A routed
                     netlist is given here, for example that of ``make pnr``
-``STAGES_DIR``      the stages that guide the proof, ``stages/`` beside the netlist by default.
-                    A netlist without them is proved without hints
-``EQUIV_UNITS``     the units kept in ``make gates-netlist`` by default (``rds_pe`` alone for
-                    ``rds_chain_array``). Give ``EQUIV_UNITS=`` for a flat netlist, such as a
-                    routed one
+``SOURCE_NETLIST``  the synthesized netlist that a routed ``NETLIST`` was laid out from,
+                    ``1_2_yosys.v`` beside a ``6_final.v`` by default
+``STAGES_DIR``      the stages that guide the proof, ``stages/`` beside the synthesized netlist
+                    by default. A netlist without them is proved without hints
+``EQUIV_UNITS``     the units kept in ``make gates-netlist`` and ``make pnr`` by default
+                    (``rds_pe`` alone for ``rds_chain_array``). Give ``EQUIV_UNITS=`` for a
+                    flat synthesized netlist
+``HARD_UNITS``      units that the netlists hold only as black boxes, such as a block laid out
+                    on its own, which its own proofs cover
 ``GATE_JOBS``       tests that ``make gates`` runs at a time, 2 by default
 ==================  ============================================================================
 
 Keeping the units apart costs timing. With the settings of ``make gates-netlist DESIGN=rds_top``,
 synthesis took 11 minutes with 2 threads (1,176 s of CPU, 4.9 GB) and wrote 1,912,923 cells and 166 macros with
 a worst slack of -85.2 ps, so it prints ``FAIL`` for its timing. Its netlist is still written and
-serves the proof and the gate-level runs, but it is not the netlist that goes to layout.
+serves the proof and the gate-level runs, but it is not the netlist that goes to layout. On a
+machine loaded by other jobs, the same run of the present RTL took 33 minutes (1,093 s of CPU,
+4.7 GB), and two tries before it were ended when the machine ran out of memory.
 
-To prove a routed netlist of the chain and array as a whole::
+To prove a routed netlist of the chain and array, which proves the synthesized netlist of its
+layout against the RTL unit by unit and then the routed netlist against it, gate to gate with the
+registers paired by name::
 
-    make equiv DESIGN=rds_chain_array NETLIST=build/pnr/rds_chain_array/results/asap7/rds_chain_array/base/6_final.v \
-      EQUIV_UNITS=
+    make equiv DESIGN=rds_chain_array NETLIST=build/pnr/rds_chain_array/results/asap7/rds_chain_array/base/6_final.v
 
 Each proof prints a ``PASS`` or ``FAIL`` line with its time, and ``build/gates/DESIGN/equiv/results.txt``
 has one line a job. A proof that runs out of its time or memory budget fails. The gate-level tests
