@@ -168,7 +168,7 @@ EOF
 # Copy a netlist without the cells that carry no logic
 strip_physical() {
   awk '
-    /^  (TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*_ASAP7_75t_[RLS]L? / { skip = 1 }
+    /^ +(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*_ASAP7_75t_[RLS]L? / { skip = 1 }
     !skip { print }
     skip && /\);/ { skip = 0 }
   ' "$1"
@@ -187,8 +187,8 @@ hard_boxes() {
 }
 
 # Prove the routed netlist against the netlist the layout started from
-# The layout only buffers, resizes and clones gates, so every register keeps
-# its name and the two are compared register by register.
+# The layout keeps the names of the registers, so the two are compared
+# register by register. Registers that the layout removed stay unpaired.
 prove_layout() {
   local work
   work=$(realpath -m "$out_dir/$top.layout")
