@@ -1141,10 +1141,11 @@ Netlist                        Made by                          Proved against
 ``make equiv DESIGN=rds_chain_array NETLIST=...`` ran the chain on the
 routed netlist of ``make pnr DESIGN=rds_chain_array`` (Constraints,
 Results), two threads a job. All three jobs exited with 0:
-``rds_pe`` (6,076 cells) in 3 s, the rest of the synthesized netlist with
-the PEs as black boxes (99,499 cells) in 39 s, and the routed netlist
+``rds_pe`` (6,076 cells) in 7 s, the rest of the synthesized netlist with
+the PEs as black boxes (99,499 cells) in 98 s, and the routed netlist
 against the synthesized one (643,216 cells, 80 macros compared at their
-pins) in 10 s, at 1.7 GB. That job paired 43,513 registers by name, with
+pins) in 37 s, at 1.6 GB. An earlier run of the same jobs, on a layout
+with the same figures and a less loaded machine, took 3 s, 39 s and 10 s. That job paired 43,513 registers by name, with
 none renamed or cloned, and compared 3,866 outputs and 18,784 macro pins.
 16 registers of the synthesized netlist had no partner. The layout had
 removed them (the even bits of ``steer_gt_reg`` in the sequencers of
