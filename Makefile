@@ -106,9 +106,12 @@ PNR_TARGET_rds_array = finish generate_abstract
 PNR_TARGET ?= $(or $(PNR_TARGET_$(DESIGN)),finish)
 PNR_BLACKBOX_rds_top = rds_array
 PNR_BLACKBOX_LIBS_rds_top = $(BUILD_DIR)/pnr/rds_array/results/asap7/rds_array/base/rds_array_WC.lib
+# The PE is kept so that the synthesized netlist is proved unit by unit, and the
+# routed one against it
+PNR_KEEP_rds_chain_array = rds_pe
 
 pnr:
-	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(PNR_KEEP_$(DESIGN))" NUM_CORES=$(NUM_CORES) \
+	@STAGES=1 FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(PNR_KEEP_$(DESIGN))" NUM_CORES=$(NUM_CORES) \
 	  BLACKBOXES="$(PNR_BLACKBOX_$(DESIGN))" BLACKBOX_LIBS="$(PNR_BLACKBOX_LIBS_$(DESIGN))" \
 	  PNR_TARGET="$(PNR_TARGET)" OUT_DIR=$(BUILD_DIR)/pnr/$(DESIGN) $(PNR_RUN) $(DESIGN); status=$$?; \
 	python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(DESIGN) || status=1; exit $$status
@@ -131,7 +134,10 @@ DESIGN_KEEP_rds_top = $(DESIGN_UNITS_rds_top) rds_feeder
 DESIGN_KEEP_rds_chain_array = $(DESIGN_UNITS_rds_chain_array)
 GATES_DIR = $(BUILD_DIR)/gates/$(DESIGN)
 NETLIST ?= $(GATES_DIR)/synth/$(DESIGN).v
-STAGES_DIR ?= $(dir $(NETLIST))stages
+# A routed netlist of make pnr is proved through the netlist that its layout started from
+SOURCE_NETLIST ?= $(if $(filter %/6_final.v,$(NETLIST)),$(dir $(NETLIST))1_2_yosys.v)
+STAGES_DIR ?= $(if $(SOURCE_NETLIST),$(abspath $(dir $(NETLIST))../../../../synth/stages),$(dir $(NETLIST))stages)
+HARD_UNITS ?=
 EQUIV_UNITS ?= $(DESIGN_UNITS_$(DESIGN))
 GATE_JOBS ?= 2
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -142,7 +148,8 @@ gates-netlist:
 	  OUT_DIR=$(GATES_DIR)/synth $(SYNTH_RUN) $(DESIGN)
 
 equiv:
-	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) NETLIST=$(NETLIST) STAGES_DIR=$(STAGES_DIR) \
+	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) NETLIST=$(NETLIST) SOURCE_NETLIST=$(SOURCE_NETLIST) \
+	  HARD_UNITS="$(HARD_UNITS)" STAGES_DIR=$(STAGES_DIR) \
 	  OUT_DIR=$(GATES_DIR)/equiv $(EQUIV_RUN) $(DESIGN) $(EQUIV_UNITS)
 
 gates:

@@ -1545,41 +1545,92 @@ constant), the job lets the netlist take any value there, and its log says
 so. To see that a job can fail, one AND2 cell of a netlist of ``rds_maxz``
 was changed to OR2 by hand. Its job exited with 1 and named that cell.
 
-The table gives the proofs of ``make equiv DESIGN=rds_top`` and ``make equiv
-DESIGN=rds_chain_array``, each on the netlist that synthesis wrote with the
-settings of ``make gates-netlist``, two threads a job on the shared 8-core
-machine. The ``rds_top`` jobs ran on the RTL of this version, and the
-``rds_chain_array`` jobs on the RTL before the traceback engine's job ready
-lost its reset term. Cells are those of the job's own netlist modules, with
+The table gives the proofs of ``make equiv DESIGN=rds_top`` on the netlist
+of ``make gates-netlist DESIGN=rds_top``, and of the first link of ``make
+equiv DESIGN=rds_chain_array`` on the netlist that ``make pnr
+DESIGN=rds_chain_array`` synthesized, which has the same settings. Both
+netlists are of the RTL of this version, and each job had two threads on the
+shared 8-core machine. Cells are those of the job's own netlist modules, with
 the units below it as boxes. Every job exited with 0.
 
 =====================  ======================  =========  ========  ============
 Design                 Job                     Cells      Time      Open values
 =====================  ======================  =========  ========  ============
 ``rds_top``            ``rds_pe``              5,383      11 s      none
-``rds_top``            ``rds_array``           34,303     12 s      none
-``rds_top``            ``rds_chain``           24,943     9 s       none
-``rds_top``            ``rds_maxz``            7,588      2 s       any value
-``rds_top``            ``rds_tb``              135,154    130 s     any value
-``rds_top``            ``rds_qmgr``            57,813     45 s      none
-``rds_top``            ``rds_trap``            19,942     10 s      none
-``rds_top``            ``rds_wrback``          11,789     3 s       none
+``rds_top``            ``rds_array``           34,303     10 s      none
+``rds_top``            ``rds_chain``           24,943     8 s       none
+``rds_top``            ``rds_maxz``            7,588      1 s       any value
+``rds_top``            ``rds_tb``              135,154    311 s     any value
+``rds_top``            ``rds_qmgr``            57,813     42 s      none
+``rds_top``            ``rds_trap``            19,942     14 s      none
+``rds_top``            ``rds_wrback``          11,789     5 s       none
 ``rds_top``            ``rds_profile``         25,806     15 s      none
 ``rds_top``            ``rds_rdma``            7,308      3 s       any value
-``rds_top``            ``rds_top``, feeders    84,390     66 s      any value
-``rds_chain_array``    ``rds_pe``              6,076      9 s       none
-``rds_chain_array``    ``rds_chain_array``     99,196     121 s     none
+``rds_top``            ``rds_top``, feeders    84,390     48 s      any value
+``rds_chain_array``    ``rds_pe``              6,076      5 s       none
+``rds_chain_array``    ``rds_chain_array``     99,499     68 s      none
 =====================  ======================  =========  ========  ============
 
 The whole of ``rds_chain_array`` (488,140 cells) in one job gave no answer.
 The checker dropped the stages as hints after about 600 s, for its share of
-time and memory, and the job was stopped after 1,946 s at about 6 GB. The
-routed netlist of ``rds_chain_array`` from the layout flow is flat, so it can
-only be proved as a whole. ``make equiv DESIGN=rds_chain_array
-EQUIV_UNITS=`` on it (566,202 cell instances, no stages) ended after 1,301 s
-with exit 2, no answer. The checker found no relation between the registers
-and asks for the reset (``rst_n`` at 0) to be named, which the job does not
-do yet.
+time and memory, and the job was stopped after 1,946 s at about 6 GB. A
+routed netlist is flat and larger still. A job of the routed netlist of
+``rds_chain_array`` against the RTL as a whole (566,202 cell instances, no
+stages) ended after 1,301 s with exit 2, no answer.
+
+A routed netlist is therefore proved as a chain of two links. The layout
+starts from a netlist synthesized with ``rds_pe`` kept and with the stages
+written (``make pnr``), and that netlist is proved against the RTL unit by
+unit, as above. The routed netlist is then proved against that synthesized
+netlist in one more job, gate to gate. The layout only buffers, resizes and
+clones gates, rebuilds some cones of logic, and keeps every register that is
+read and its name, so this job pairs the registers of the two netlists by
+name and needs every pair to take the same next value from the first cycle.
+Neither side is the RTL, and no register may be merged or moved. A register
+that the layout dropped is left unpaired, and the checker's report counts
+it. ``make equiv DESIGN=rds_chain_array NETLIST=...`` runs both links when
+``NETLIST`` is the ``6_final.v`` of a layout, and finds the synthesized
+netlist beside it (``1_2_yosys.v``, the flow's copy). Together the links
+prove the routed netlist equal to the RTL.
+
+=============================  ===============================  ===============================
+Netlist                        Made by                          Proved against
+=============================  ===============================  ===============================
+``rds_top``, 11 units kept     ``make gates-netlist``           the RTL, unit by unit
+``rds_chain_array``, PE kept   ``make gates-netlist``           the RTL, unit by unit
+``rds_chain_array``, PE kept   ``make pnr``, synthesis          the RTL, unit by unit
+``rds_chain_array``, routed    ``make pnr``                     the netlist of the line above,
+                                                                registers paired by name
+=============================  ===============================  ===============================
+
+``make equiv DESIGN=rds_chain_array NETLIST=...`` ran the chain on the
+routed netlist of ``make pnr DESIGN=rds_chain_array`` (Constraints,
+Results), two threads a job. All three jobs exited with 0:
+``rds_pe`` (6,076 cells) in 7 s, the rest of the synthesized netlist with
+the PEs as black boxes (99,499 cells) in 98 s, and the routed netlist
+against the synthesized one (643,216 cells, 80 macros compared at their
+pins) in 37 s, at 1.6 GB. An earlier run of the same jobs, on a layout
+with the same figures and a less loaded machine, took 3 s, 39 s and 10 s. That job paired 43,513 registers by name, with
+none renamed or cloned, and compared 3,866 outputs and 18,784 macro pins.
+16 registers of the synthesized netlist had no partner. The layout had
+removed them (the even bits of ``steer_gt_reg`` in the sequencers of
+leaders 0 and 2), and nothing but their own hold loop reads them, as seen
+for one of them in the netlist. The layout also rebuilt 4,688 cones of logic in
+its clock tree stage, which the job covers because it compares the logic
+in front of every pair.
+
+A block that is laid out on its own and placed in a larger layout is a
+hard unit (``HARD_UNITS``). It is a black box in every job of its parent's
+chain, on both sides of the gate-to-gate job, and its own routed netlist is
+proved by its own chain. Without that proof the parent's chain says nothing
+about the block's contents.
+
+The gate-to-gate job was checked on a small design of a top with eight
+copies of a kept module, laid out by ``make pnr``'s flow. It passed, and it
+failed with exit 1 when one XOR2 cell of the routed netlist was changed to
+XNOR2 and when the names of two registers were swapped. The box handling of
+hard units was run only on a netlist against itself, because no layout with
+a hard block existed yet.
 
 The same netlist of ``rds_top`` runs in the simulator with the ASAP7 cell
 models and no timing, from unknown register values:
@@ -1608,15 +1659,18 @@ models and no timing, from unknown register values:
    * - ``gates_top_reset_mid_tb``
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
 
-``make gates DESIGN=rds_top`` ran the four tests two at a time, and all
-passed: ``gates_xstart`` in 17.3 s, ``gates_top_one_queue`` in 59.9 s,
-``gates_top_tb_directed`` in 102.5 s and ``gates_top_reset_mid_tb`` in
-103.7 s. An earlier version of ``top_tb_directed`` stopped in the case
+``make gates DESIGN=rds_top`` ran the four tests two at a time on a netlist
+of the present RTL from ``make gates-netlist DESIGN=rds_top``, and all
+passed: ``gates_xstart`` in 25.0 s, ``gates_top_one_queue`` in 62.9 s,
+``gates_top_tb_directed`` in 95.6 s and ``gates_top_reset_mid_tb`` in
+87.2 s. An earlier version of ``top_tb_directed`` stopped in the case
 ``top_tb_zdrop_first_256`` with this store, in the netlist as in the RTL.
 The test was at fault. The case before it on queue 0 needs 799
 anti-diagonals, so with a store of 512 it traps with TB_DEPTH and halts the
 queue, and the test never skipped it. The test now waits for that halt and
-sends SKIP.
+sends SKIP. On the netlist the mended test checked its nine traceback jobs
+and 53 operation records in 15,448 cycles, with the two TB_DEPTH halts it
+expects.
 
 The close and statistics tests of the top-level testbench watch checkers
 and result writer signals by their RTL names. ``top_gates.f`` defines
