@@ -668,9 +668,10 @@ apart, so the 16 queues of ``rds_qmgr_queue`` would count as 16 modules, and a
 module in two testbenches as two. The counts are therefore folded onto the
 source before they are judged.
 
-The figures below come from ``.ci/run`` on a clean clone, in which all 85
-``sim`` and ``c`` tests passed in both engines and the 83 ``sim`` tests wrote
-counts (the C tests have none).
+The figures below come from ``.ci/run`` on a clean clone of this version,
+in which every ``sim`` and ``c`` test passed in the engines it names and the
+88 ``sim`` tests, all of which run in Verilator, wrote counts (the C
+tests have none).
 
 .. list-table::
    :header-rows: 1
@@ -683,10 +684,10 @@ counts (the C tests have none).
      - 99.3% (401 of 404)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.1% (1,156 of 1,178)
+     - 98.3% (1,166 of 1,186)
      - 90%
    * - the same, each instance and parameter value apart (Verilator's own
-       merge), lines / branches
+       merge), lines / branches, on an earlier version
      - 94.6% / 88.1%
      - none
    * - bins of the core testbench's covergroup
@@ -762,13 +763,16 @@ cores, and could not have ended within 120 minutes on 2.
      - 135 min
      - 208 passed, 0 failed
    * - 8 cores, this version
-     - CI_EIGHT_WALL
-     - CI_EIGHT_CPU
-     - CI_EIGHT_CHECKS
+     - 22 min 1 s
+     - 140 min
+     - 208 passed, 0 failed
 
 Both runs were made on a clean clone with an empty ``HOME``. The 2-core run
 had cores 0 and 1 to itself, because every other process of the machine was
-moved to the other six cores while it ran. CI_EIGHT_LOAD
+moved to the other six cores while it ran. The 8-core run had the machine to
+itself. In it the Verilator build of the top-level testbench, on 4 jobs
+beside the other workers, took 787 s, and the 35 tests that run in Verilator
+alone waited for it.
 
 The 2-core run was made on an earlier commit of this version. Its last 12
 minutes were one mutant, m039, whose time-out of 240 s
