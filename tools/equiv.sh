@@ -147,20 +147,25 @@ log_file: eqcheck.log
 EOF
 
   # Run it
-  # Only exit 0 is a proof. A budget that runs out ends as 2, no answer.
-  local start=$SECONDS status
   echo "equiv: proving $job_top (boxes: ${boxes[*]:-none}, golden x $golden_x)"
+  run_job "$work" "$job_top" "$job_top" "$golden_x"
+}
+
+# Run the job of a folder, record it and give its verdict
+# Only exit 0 is a proof. A budget that runs out ends as 2, no answer.
+run_job() {
+  local work=$1 name=$2 record=$3 note=$4
+  local start=$SECONDS status seconds cells
   (cd "$work" && eqcheck --config job.yaml > run.log 2>&1)
   status=$?
-  local seconds=$((SECONDS - start))
-  local cells
+  seconds=$((SECONDS - start))
   cells=$(grep -cE '^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s' "$work/in/net.v")
-  echo "$job_top $status $seconds $cells $golden_x" >> "$out_dir/results.txt"
+  echo "$record $status $seconds $cells $note" >> "$out_dir/results.txt"
   if [[ $status -eq 0 ]]; then
-    echo "PASS  equiv-$job_top  ($seconds s, $cells cells)"
+    echo "PASS  equiv-$name  ($seconds s, $cells cells)"
     return 0
   fi
-  echo "FAIL  equiv-$job_top  (exit $status after $seconds s, log $work/run.log)"
+  echo "FAIL  equiv-$name  (exit $status after $seconds s, log $work/run.log)"
   grep -i 'verdict' "$work/run.log" | tail -n 2 | sed 's/^/      /'
   return 1
 }
@@ -233,21 +238,8 @@ log_file: eqcheck.log
 EOF
 
   # Run it
-  local start=$SECONDS status
   echo "equiv: proving $netlist against $source_netlist (hard units: ${hard_units[*]:-none}, registers paired)"
-  (cd "$work" && eqcheck --config job.yaml > run.log 2>&1)
-  status=$?
-  local seconds=$((SECONDS - start))
-  local cells
-  cells=$(grep -cE '^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s' "$work/in/net.v")
-  echo "$top.layout $status $seconds $cells paired" >> "$out_dir/results.txt"
-  if [[ $status -eq 0 ]]; then
-    echo "PASS  equiv-$top-layout  ($seconds s, $cells cells)"
-    return 0
-  fi
-  echo "FAIL  equiv-$top-layout  (exit $status after $seconds s, log $work/run.log)"
-  grep -i 'verdict' "$work/run.log" | tail -n 2 | sed 's/^/      /'
-  return 1
+  run_job "$work" "$top-layout" "$top.layout" paired
 }
 
 mkdir -p "$out_dir"
