@@ -775,14 +775,17 @@ beside the other workers, took 787 s, and the 35 tests that run in Verilator
 alone waited for it.
 
 The 2-core run was made on an earlier commit of this version. Its last 12
-minutes were one mutant, m039, whose time-out of 240 s
-the runner had scaled by 4 for the cores, while the other core stood idle;
-the mutants now run with their own limits unscaled. Since then two trap point
-covers, the drain bound BMC and covers and ``pe_link_gaps`` moved to faster
-solvers (Proof engines below), about 600 s of CPU less, four tests joined
-``make test-reduced`` (about 230 s more), the seam and length assertions of
-the chain switch and sequencer checkers were added, and the queue's squash
-compare was rewritten. The 2-core run of this version itself was not made.
+minutes were one mutant, m039, whose time-out of 240 s the runner had scaled
+by 4 because the mutant's run had one worker, while the other core stood
+idle. The mutants now run with their own limits unscaled. Since then two
+trap point covers, the drain bound BMC and covers and ``pe_link_gaps`` moved
+to faster solvers (Proof engines below), about 600 s of CPU less as measured
+one by one, four tests joined ``make test-reduced`` (about 230 s more), the
+seam and length assertions of the chain switch and sequencer checkers were
+added, and the queue's squash compare was rewritten. The 8-core run of this
+version still took 140 minutes of CPU time against 135, on a machine loaded
+past its cores, so the saving was not seen as a whole. The 2-core run of
+this version itself was not made.
 
 In the 2-core run the lint took about 2 minutes, the tests and proofs 59
 minutes (the Verilator builds 1,330 s of one core, the proofs 3,440 s, the
