@@ -40,7 +40,7 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
 .PHONY: ci lint test test-reduced elab synth pnr pnr-report model formal formal-ci coverage mutants util clean \
   versions gates-netlist equiv gates
 
-# Tests and proofs share one pool of JOBS workers, costliest first. Each sim test runs in the
+# Tests and proofs share one pool of JOBS workers, longest first. Each sim test runs in the
 # engines that the test list names, and the Verilator runs measure coverage.
 ci:
 	@mkdir -p $(BUILD_DIR); status=0; \
