@@ -318,7 +318,7 @@ Global registers
      - VERSION
      - RO
      - ``0x00000100``
-     - major version in bits 15:8, minor in bits 7:0
+     - release 1.0: major version in bits 15:8, minor in bits 7:0
    * - ``0x0008``
      - 7:0
      - CONFIG.ARRAYS

@@ -1,4 +1,4 @@
-/* Roadstead-SWA registers and records */
+/* Roadstead-SWA 1.0 registers and records */
 
 #ifndef RDS_REGS_H
 #define RDS_REGS_H
@@ -40,6 +40,9 @@
   (RDS_REG_MATRIX + 32u * (uint32_t)(a) + 4u * ((uint32_t)(b) >> 2))
 
 #define RDS_ID_VALUE      0x52445357u
+/* Release 1.0: major in bits 15:8, minor in bits 7:0 */
+#define RDS_VERSION_MAJOR 1u
+#define RDS_VERSION_MINOR 0u
 #define RDS_VERSION_VALUE 0x00000100u
 
 /* Queue registers, offsets within a queue block */

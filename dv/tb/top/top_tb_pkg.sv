@@ -631,8 +631,8 @@ package top_tb_pkg;
 
     // Global registers and statistics
     map.push_back(reg_entry("ID", 16'h0000, 32'h5244_5357, 32'h0));
-    // VERSION changes at each release, so it follows the define
-    map.push_back(reg_entry("VERSION", 16'h0004, `RDS_VERSION_VALUE, 32'h0));
+    // Release 1.0
+    map.push_back(reg_entry("VERSION", 16'h0004, 32'h0000_0100, 32'h0));
     entry = reg_entry("CONFIG", 16'h0008, 32'h0D08_1004, 32'h0);
     entry.fixed = 32'h00FF_FFFF;
     map.push_back(entry);
