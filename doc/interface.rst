@@ -1299,11 +1299,11 @@ partitions:
 
 The drain ends in the first cycle from which every affected array is idle
 (its STATUS.ACTIVE bit clear) and holds no job validated for the old
-partition. PENDING clears 3 cycles later. The 64 cycles of step 5 run from
-the end of the drain to the cycle in which the direction bytes of
-anti-diagonal 0 of the new group's first job leave the alignment core. They
-apply to a job that was dispatched before the end of the drain and whose
-first residues had arrived by then.
+partition. PENDING clears within 3 cycles of that end. The 64 cycles of
+step 5 run from the end of the drain to the cycle in which the direction
+bytes of anti-diagonal 0 of the new group's first job leave the alignment
+core. They apply to a job that was dispatched before the end of the drain
+and whose first residues had arrived by then.
 
 Arrays that are not affected keep running and lose no cycles. Their groups
 pick in every cycle of the change, including the cycle after the write, and

@@ -1090,7 +1090,8 @@ needs ``Phi_k(r) >= 0``, ``Phi_k(r) <= q_k + e_k - delta(r)`` and
 definition of ``g``. The edge column group is carried down column 1 from
 PE to PE by the contract, and the edge row group along row 1 within one PE.
 
-The link proofs assume the following, and nothing else about lane values:
+Besides the up neighbour's lanes, which the step argued above covers, the
+link proofs assume the following about lane values:
 
 * The specification's limits. The substitution score lies in -64 to 63 and
   the gap costs in 0 to 63, which their widths give, and the mode and gap
@@ -1598,7 +1599,8 @@ that the layout dropped is left unpaired, and the checker's report counts
 it. ``make equiv DESIGN=rds_chain_array NETLIST=...`` runs both links when
 ``NETLIST`` is the ``6_final.v`` of a layout, and finds the synthesized
 netlist beside it (``1_2_yosys.v``, the flow's copy). Together the links
-prove the routed netlist equal to the RTL.
+prove the routed netlist equal to the RTL, except for the registers that the
+layout removed, which are left unpaired.
 
 =============================  ===============================  ===============================
 Netlist                        Made by                          Proved against
