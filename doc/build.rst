@@ -34,6 +34,8 @@ Target                 What it does
 ``make formal``        the same, then the longer proofs of ``formal/long.list`` (the band shape of
                        the 128- and 256-wide bands and the seam covers), which ``make ci`` leaves
                        out for their run time
+``make util``          the utilization loads of ``dv/tb/top/util.list`` in the simulator, one at a
+                       time, outside continuous integration
 ``make coverage``      every ``sim`` test in Verilator alone with coverage, merged and judged as in
                        ``make ci``
 ``make mutants``       the mutants of the units in ``dv/mutants/enabled.list``
@@ -82,8 +84,9 @@ Kind        Arguments
 
 For example::
 
-    model_selftest      c       make -C dv/model selftest
-    pe_random           sim     dv/tb/rds_pe_tb.f dv/model/build/librds_model.a seed=7 random_init=rds_pe
+    model_selftest  c    make -C dv/model selftest
+    pe_random       sim  dv/tb/pe/pe.f dv/model/rds_cell.c top=tb_pe engines=simulator,verilator
+    top_one_queue   sim  dv/tb/top/top.f dv/model/build/librds_model.a top=tb_top engines=simulator,verilator +test=top_one_queue
 
 A library named as ``DIR/build/NAME.a`` is built first with ``make -C DIR``. Each test gets its own
 folder ``build/tests/NAME`` with its log. A failing test prints the end of its log. The default
@@ -138,11 +141,12 @@ at once, and the Verilator runs of a testbench are queued as soon as its model i
 worker waits for a build. A test passes when it passes in every engine it names. ``make coverage``
 runs every ``sim`` test in Verilator alone.
 
-At the end of the run the counts are merged, and one line is printed for each figure::
+At the end of the run the counts are merged, and one line is printed for each figure, in this
+form (the Verification guide gives the measured figures under Coverage)::
 
-    PASS  coverage-line  (97.4%, at least 90%)
-    PASS  coverage-branch  (93.8%, at least 90%)
-    NOTE  coverage-points  (covergroup bins 19 of 19, cover properties 40 of 52, no target)
+    PASS  coverage-line  (N.N%, at least 90%)
+    PASS  coverage-branch  (N.N%, at least 90%)
+    NOTE  coverage-points  (covergroup bins N of N, cover properties N of N, no target)
 
 Line and branch coverage must each reach 90% (``COVERAGE_MIN``) of the points in ``rtl/``. Branch
 points are the two ways through each ``if`` and each ``?:``. Line points are blocks of statements,
@@ -188,7 +192,7 @@ catching test, unit and class (control or datapath).
 
 To draw the rows for a unit, run::
 
-    dv/mutants/draw.sh --unit rds_qmgr --test qmgr_directed "rtl/rds_qmgr.v" 6
+    dv/mutants/draw.sh --unit qmgr --test top_random_16q "rtl/rds_qmgr.v" 6
 
 It draws the lines with ``shuf`` from the unit's statements, half from control logic and half
 from the datapath. The random source is ``dv/mutants/random_source.bin``, so the same files give
@@ -212,10 +216,17 @@ change. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enab
 survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
 and reason, which names its proof in ``formal/mutants/``. At most two rows can be waived without a
 proof, and ``make mutants`` fails its ``mutant-waivers`` check when more are, or when a named proof
-is missing. A waived row that hangs its test gives its own wall-clock limit as ``timeout=SECONDS``,
-and its time-out then counts as a waived pass. A survivor that still needs a catching test is listed in
-``dv/mutants/known_survivors.list``. It is reported as ``XFAIL``, does not fail the run, and
-stands in the README's known issues until a test catches it.
+is missing. It does not run the proofs. You rerun them with eqy, one or more at a time, and should
+do so whenever the module of a waived row changes::
+
+    formal/mutants/prove.sh --jobs 2 m047 m049
+
+``--jobs`` sets how many partitions eqy proves at once, and each proof prints a ``PASS`` or
+``FAIL`` line with its log in ``build/formal/mutants/ID``. A waived row that hangs its test gives
+its own wall-clock limit as ``timeout=SECONDS``, and its time-out then counts as a waived pass. A
+survivor that still needs a catching test is listed in ``dv/mutants/known_survivors.list``. It is
+reported as ``XFAIL``, does not fail the run, and stands in the README's known issues until a test
+catches it.
 
 Netlists and gate-level runs
 ----------------------------
