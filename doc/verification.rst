@@ -1417,14 +1417,15 @@ the commit stage, on the maximum unit's front, stage pointers and commit
 point, on the termination reports, on the jobs not yet started at the commit
 point, on the sequencer's counters, on the steering results, on the feeder's
 slots and on the watch. They are compiled in only for this task
-(``RDS_DRAIN_BOUND_PROOF``), and each is proved with the bound. The run took
-88 to 100 s with yices. With the bound set to 20 in a scratch copy, the
-induction failed, and the cover at exactly 21 cycles shows that the bound is
-tight. ``drain_bound_bmc`` checks the property alone to depth 40.
+(``RDS_DRAIN_BOUND_PROOF``), and each is proved with the bound on yices. With
+the bound set to 20 in a scratch copy, the induction failed, and the cover at
+exactly 21 cycles shows that the bound is tight. ``drain_bound_bmc`` checks
+the property alone to depth 40.
 ``drain_bound_cover`` reaches, to depth 34, a next anti-diagonal 0 after an
 end on a Z-drop, on a trap other than an abort and on an abort (all at step
 24), and on the last anti-diagonal (step 31), and one exactly 21 cycles after
-the end (step 32). Their CPU times are given under Proof engines.
+the end (step 32). The CPU times of the three tasks are given under Proof
+engines.
 
 In simulation the sequencer's share is ``p_next_issue`` in ``rds_seq_chk``.
 From the cycle in which the running job stops or sends its abort marker, a
@@ -1509,8 +1510,8 @@ These were tried without a gain of 25%, and the tasks keep their engines:
   after 180 s.
 * ``reconf_dispatch_bmc`` (125 s): ``abc bmc3 -c`` passed in 110 s, and in
   157 s at a higher load.
-* ``drain_bound_proof`` (63 s): ``smtbmc --nounroll yices`` passed in 65 s.
-  ``abc pdr`` had not decided it after 70 s. With the bound set to 20, the
+* ``drain_bound_proof`` (63 s of CPU): ``smtbmc --nounroll yices`` passed in
+  65 s. ``abc pdr`` had not decided it after 70 s. With the bound set to 20, the
   ``--nounroll`` run found the failing assertion but then stopped on a
   broken pipe while writing the trace, so it ended in an error rather than a
   failure.
@@ -1579,9 +1580,11 @@ Design                 Job                     Cells      Time      Open values
 ``rds_chain_array``    ``rds_chain_array``     99,499     68 s      none
 =====================  ======================  =========  ========  ============
 
-The whole of ``rds_chain_array`` (488,140 cells) in one job gave no answer.
-The checker dropped the stages as hints after about 600 s, for its share of
-time and memory, and the job was stopped after 1,946 s at about 6 GB. A
+A job of the whole synthesized netlist of ``rds_chain_array`` gave no answer.
+That netlist (488,140 cells) came from an earlier synthesis run than the one
+of the layout under Constraints, Results, whose cell count differs. The
+checker dropped the stages as hints after about 600 s, for its share of time
+and memory, and the job was stopped after 1,946 s at about 6 GB. A
 routed netlist is flat and larger still. A job of the routed netlist of
 ``rds_chain_array`` against the RTL as a whole (566,202 cell instances, no
 stages) ended after 1,301 s with exit 2, no answer.
