@@ -382,6 +382,9 @@ while other jobs loaded it. The options before this change (all C++ at
 options above ran on the RTL of the last commit, which has the same sources,
 at a load average between 7 and 45. The CPU time of a build adds up
 every process of it, and each run time is the wall-clock time of one test.
+These figures were measured once, while the options were chosen, and no make
+target measures them again. The verdict lines of ``make test`` and ``make
+ci`` give the build and run times of your own runs.
 
 .. list-table::
    :header-rows: 1
@@ -434,6 +437,9 @@ change (72 s against 70 s).
 
 What was tried
 ~~~~~~~~~~~~~~
+
+The figures of this section come from builds with the changes named, made
+once while the options were chosen. No make target builds these changes.
 
 .. list-table::
    :header-rows: 1
@@ -710,8 +716,9 @@ in ``top_close_record_drop_slow``. The lines and branches missed are in
 Verilator adds.
 
 The coverage build costs about the same CPU time as the plain one, and its
-models run slower. Plain builds of the same testbenches ran earlier on the
-same machine.
+models run slower. Both kinds of build were measured once, on earlier versions
+of the testbenches and on the same machine, and no make target measures them
+again.
 
 .. list-table::
    :header-rows: 1
@@ -1200,7 +1207,9 @@ shared machine the 128-wide induction took 1,192 s and the 256-wide one
 4,688 s, and the rules took 29 to 70 s. A computed cell at PE 0 below one
 at PE 63 needs row 64, so the seam covers run to depth 80 and reach it at
 step 71 (847 to 1,075 s for the 64-wide band, 1,723 s at the seam of the
-128-wide band).
+128-wide band). These times were measured once, on the shared machine, and no
+make target measures them again. ``make formal`` runs the same tasks, and its
+verdict lines give their times on your machine.
 
 The PE checker holds ``cross_lane_row`` and ``cross_lane_column``, which
 check both cross-lane conditions at every cell in simulation, the cells next
@@ -1314,11 +1323,13 @@ runs took 453 s (``reconf_dispatch_bmc``), 123 s (``reconf_dispatch_script``),
 the two drain properties below added, and two runs at a time beside other
 proofs, they took 345 s, 123 s, 104 s and 80 s. The
 free run grows by about 1.7 times a step, so one more step would take it past
-ten minutes.
+ten minutes. These times, and those of the runs with traps below, were
+measured once, and no make target measures them again. ``make formal-ci``
+runs the same tasks, and its verdict lines give their times on your machine.
 
 The drain ends in the first cycle in which every affected array is idle and
-holds no job waiting to start on the old partition. That PENDING clears 3
-cycles later is proved with PDR for every input sequence
+holds no job waiting to start on the old partition. That PENDING clears
+within 3 cycles of that end is proved with PDR for every input sequence
 (``reconf_dispatch_drain``). The bound from PENDING to the end of the drain is
 checked by the two BMC runs only. A job can still start in the cycle after
 PENDING is set, before the squash-back reaches its slot, so the drain ends at
