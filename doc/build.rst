@@ -3,8 +3,8 @@ Building and testing
 
 You build and test Roadstead-SWA with make from the repository root. Each target runs a set of
 checks, prints one ``PASS`` or ``FAIL`` line for each check as it ends, and exits non-zero when any
-check fails or cannot run. Logs go to ``build/``, which is never committed. The tools behind each
-step, and their versions, are listed in tools/README.rst.
+check fails or cannot run. Logs go to ``build/``, which is never committed. The Tools guide in
+``tools/`` lists the tools behind each step and their versions.
 
 Targets
 -------

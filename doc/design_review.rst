@@ -1,13 +1,11 @@
 Design review
 =============
 
-Before design work started, the architecture was reviewed by readers who had
-no part in writing it and who received only the requirements and the
-architecture. They worked concrete cases through it step by step, recomputed
-its budgets and reported only faults that they could demonstrate. Findings 1
-to 15 come from that review, and the architecture was fixed for each of them.
-A second review of the fixed architecture raised cases A to E, which are now
-design rules in the chapters Interface and Alignment algorithm.
+The findings below are faults of the architecture, each shown by a concrete
+case, with its fix and the test that covers it. The architecture was fixed
+for findings 1 to 15 before design work started. Cases A to E were found in
+the fixed architecture and are now design rules of the Interface and
+Alignment algorithm guides.
 
 The last column names the test or run that covers each finding. A test that
 is not yet in the suite is marked "not yet written" until it lands.

@@ -1598,7 +1598,7 @@ checker dropped the stages as hints after about 600 s, for its share of time
 and memory, and the job was stopped after 1,946 s at about 6 GB. A
 routed netlist is flat and larger still. A job of the routed netlist of
 ``rds_chain_array`` against the RTL as a whole (566,202 cell instances, no
-stages) ended after 1,301 s with exit 2, no answer.
+stages) ended after 1,301 s with no answer.
 
 A routed netlist is therefore proved as a chain of two links. The layout
 starts from a netlist synthesized with ``rds_pe`` kept and with the stages
