@@ -361,7 +361,10 @@ Global registers
      - STATUS.ACTIVE
      - RO
      - 0
-     - bit ``a`` is set while array ``a`` runs a forward pass or a walk
+     - bit ``a`` is set while the group of array ``a`` runs a forward pass
+       or the traceback units of array ``a`` hold work. It can read clear for
+       a cycle between two passes, and a follower's bit can read clear while
+       its leader walks
    * - ``0x0020``
      - 2:0
      - PARTITION.CODE
