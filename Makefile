@@ -82,6 +82,7 @@ util:
 formal: formal-ci
 	@python3 dv/run_tests.py --list formal/long.list --known $(KNOWN_ISSUES) --kinds formal --jobs $(JOBS) \
 	  --build $(BUILD_DIR)/formal-long
+	@formal/mutants/prove.sh --jobs $(JOBS) --build $(BUILD_DIR)/formal/mutants
 
 # The proofs of the test list, which continuous integration runs
 formal-ci:

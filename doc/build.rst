@@ -33,7 +33,7 @@ Target                 What it does
 ``make formal-ci``     every ``formal`` test of the test list, as ``make ci`` runs them
 ``make formal``        the same, then the longer proofs of ``formal/long.list`` (the band shape of
                        the 128- and 256-wide bands and the seam covers), which ``make ci`` leaves
-                       out for their run time
+                       out for their run time, and the equivalence proofs of the waived mutants
 ``make util``          the utilization loads of ``dv/tb/top/util.list`` in the simulator, one at a
                        time, outside continuous integration
 ``make coverage``      every ``sim`` test in Verilator alone with coverage, merged and judged as in
@@ -216,8 +216,9 @@ change. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enab
 survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
 and reason, which names its proof in ``formal/mutants/``. At most two rows can be waived without a
 proof, and ``make mutants`` fails its ``mutant-waivers`` check when more are, or when a named proof
-is missing. It does not run the proofs. You rerun them with eqy, one or more at a time, and should
-do so whenever the module of a waived row changes::
+is missing. It does not run the proofs, and ``make formal`` runs them all. A proof's harness can go
+stale when a port of its module changes, and then fails at once. You rerun them with eqy, one or
+more at a time, and should do so whenever the module of a waived row changes::
 
     formal/mutants/prove.sh --jobs 2 m047 m049
 
