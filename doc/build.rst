@@ -270,11 +270,10 @@ Variable            Effect
 ==================  ============================================================================
 
 Keeping the units apart costs timing. With the settings of ``make gates-netlist DESIGN=rds_top``,
-synthesis took 11 minutes with 2 threads (1,176 s of CPU, 4.9 GB) and wrote 1,912,923 cells and 166 macros with
-a worst slack of -85.2 ps, so it prints ``FAIL`` for its timing. Its netlist is still written and
-serves the proof and the gate-level runs, but it is not the netlist that goes to layout. On a
-machine loaded by other jobs, the same run of the present RTL took 33 minutes (1,093 s of CPU,
-4.7 GB), and two tries before it were ended when the machine ran out of memory.
+synthesis of the release RTL took 21 minutes with 2 threads on a loaded machine (1,055 s of CPU,
+4.7 GB) and wrote 1,913,523 cells and 166 macros with a worst slack of -85.6 ps, so it prints
+``FAIL`` for its timing. Its netlist is still written and serves the proof and the gate-level runs,
+but it is not the netlist that goes to layout.
 
 To prove a routed netlist of the chain and array, which proves the synthesized netlist of its
 layout against the RTL unit by unit and then the routed netlist against it, gate to gate with the
