@@ -1569,26 +1569,26 @@ The table gives the proofs of ``make equiv DESIGN=rds_top`` on the netlist
 of ``make gates-netlist DESIGN=rds_top``, and of the first link of ``make
 equiv DESIGN=rds_chain_array`` on the netlist that ``make pnr
 DESIGN=rds_chain_array`` synthesized, which has the same settings. Both
-netlists are of the RTL of this version, and each job had two threads on the
-shared 8-core machine. Cells are those of the job's own netlist modules, with
+netlists are of the release RTL, and each job had two threads on the shared
+8-core machine. Cells are those of the job's own netlist modules, with
 the units below it as boxes. Every job exited with 0.
 
 =====================  ======================  =========  ========  ============
 Design                 Job                     Cells      Time      Open values
 =====================  ======================  =========  ========  ============
-``rds_top``            ``rds_pe``              5,383      11 s      none
-``rds_top``            ``rds_array``           34,303     10 s      none
-``rds_top``            ``rds_chain``           24,943     8 s       none
-``rds_top``            ``rds_maxz``            7,588      1 s       any value
-``rds_top``            ``rds_tb``              135,154    311 s     any value
-``rds_top``            ``rds_qmgr``            57,813     42 s      none
-``rds_top``            ``rds_trap``            19,942     14 s      none
-``rds_top``            ``rds_wrback``          11,789     5 s       none
-``rds_top``            ``rds_profile``         25,806     15 s      none
+``rds_top``            ``rds_pe``              5,383      18 s      none
+``rds_top``            ``rds_array``           34,303     18 s      none
+``rds_top``            ``rds_chain``           24,943     13 s      none
+``rds_top``            ``rds_maxz``            7,588      3 s       any value
+``rds_top``            ``rds_tb``              135,078    128 s     any value
+``rds_top``            ``rds_qmgr``            58,562     63 s      none
+``rds_top``            ``rds_trap``            19,885     13 s      none
+``rds_top``            ``rds_wrback``          11,824     3 s       none
+``rds_top``            ``rds_profile``         25,806     23 s      none
 ``rds_top``            ``rds_rdma``            7,308      3 s       any value
-``rds_top``            ``rds_top``, feeders    84,390     48 s      any value
-``rds_chain_array``    ``rds_pe``              6,076      5 s       none
-``rds_chain_array``    ``rds_chain_array``     99,499     68 s      none
+``rds_top``            ``rds_top``, feeders    84,339     42 s      any value
+``rds_chain_array``    ``rds_pe``              6,076      3 s       none
+``rds_chain_array``    ``rds_chain_array``     99,499     35 s      none
 =====================  ======================  =========  ========  ============
 
 A job of the whole synthesized netlist of ``rds_chain_array`` gave no answer.
@@ -1683,10 +1683,10 @@ models and no timing, from unknown register values:
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
 
 ``make gates DESIGN=rds_top`` ran the four tests two at a time on a netlist
-of the present RTL from ``make gates-netlist DESIGN=rds_top``, and all
-passed: ``gates_xstart`` in 25.0 s, ``gates_top_one_queue`` in 62.9 s,
-``gates_top_tb_directed`` in 95.6 s and ``gates_top_reset_mid_tb`` in
-87.2 s. An earlier version of ``top_tb_directed`` stopped in the case
+of the release RTL from ``make gates-netlist DESIGN=rds_top``, and all
+passed: ``gates_xstart`` in 16.0 s, ``gates_top_one_queue`` in 47.6 s,
+``gates_top_tb_directed`` in 65.1 s and ``gates_top_reset_mid_tb`` in
+60.1 s. An earlier version of ``top_tb_directed`` stopped in the case
 ``top_tb_zdrop_first_256`` with this store, in the netlist as in the RTL.
 The test was at fault. The case before it on queue 0 needs 799
 anti-diagonals, so with a store of 512 it traps with TB_DEPTH and halts the
