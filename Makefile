@@ -37,7 +37,7 @@ RUN_TESTS = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) 
   --times $(BUILD_DIR)/times-$(firstword $(MAKECMDGOALS) test).txt \
   --sim-command "$(abspath $(SIM_RUN))"
 
-.PHONY: ci lint test test-reduced elab synth pnr pnr-report model formal formal-ci coverage mutants util clean \
+.PHONY: ci lint test test-reduced elab synth pnr pnr-report model formal formal-ci coverage mutants util sweep clean \
   versions gates-netlist equiv gates
 
 # Tests and proofs share one pool of JOBS workers, longest first. Each sim test runs in the
@@ -78,6 +78,12 @@ test-reduced:
 util:
 	@python3 dv/run_tests.py --list dv/tb/top/util.list --known $(KNOWN_ISSUES) --kinds sim --jobs 1 \
 	  --timeout 7200 --build $(BUILD_DIR)/util --sim-command "$(abspath $(SIM_RUN))"
+
+# Top-level tests with new seeds, in Verilator, outside continuous integration
+sweep:
+	@python3 dv/run_tests.py --list dv/tb/top/sweep.list --known $(KNOWN_ISSUES) --kinds sim --engine verilator \
+	  --jobs $(JOBS) --build $(BUILD_DIR)/sweep --times $(BUILD_DIR)/times-sweep.txt \
+	  --sim-command "$(abspath $(SIM_RUN))"
 
 formal: formal-ci
 	@python3 dv/run_tests.py --list formal/long.list --known $(KNOWN_ISSUES) --kinds formal --jobs $(JOBS) \

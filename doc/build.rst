@@ -20,6 +20,8 @@ Target                 What it does
 ``make test``          every ``sim`` and ``c`` test of the test list
 ``make test-reduced``  the top-level tests of ``dv/tb/top/reduced.list`` in the simulator, with
                        the traceback store of 512 anti-diagonals
+``make sweep``         the top-level tests of ``dv/tb/top/sweep.list`` in Verilator, each with seeds
+                       that the test list never gives it, outside continuous integration
 ``make elab``          the synthesis design check on every top: no latch, combinational loop,
                        undriven or multiply driven net
 ``make synth``         synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
