@@ -1318,7 +1318,10 @@ registers across the change. The halt has already squashed its jobs younger
 than the trapped job. A job older than the trapped job that waits to start on
 an affected array is not squashed back, because its completion record must
 come before the trap record, so it runs under the old partition and the
-change takes effect after it. After RESUME or SKIP the queue's jobs run on the
+change takes effect after it. A trap that halts a queue while its squash-back
+is still under way, or in the cycle in which the change is accepted, ends the
+squash-back, and the halt's squash takes the jobs that it covered. After
+RESUME or SKIP the queue's jobs run on the
 group of its home array under the new partition, or park when their width
 does not fit.
 

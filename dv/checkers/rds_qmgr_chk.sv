@@ -242,16 +242,28 @@ module rds_qmgr_queue_chk (
       early_seq_reg == done_seq_i)
   else $error("rds_qmgr: second early trap record %0d while %0d waits", done_seq_i, early_seq_reg);
 
-  // A squash-back covers only jobs in flight, and never runs beside a halt
+  // A squash-back covers only jobs in flight
   a_back_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && back_reg |-> back_count_reg != '0 && back_count_reg <= flight_reg)
   else $error("rds_qmgr: squash-back of %0d jobs with %0d in flight", back_count_reg, flight_reg);
 
+  // A halt can begin while a squash-back runs, and then ends it in that cycle
   a_back_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && back_reg |-> state_reg != `RDS_QSTATE_HALTING && state_reg != `RDS_QSTATE_HALTED)
-  else $error("rds_qmgr: squash-back in state %0d", state_reg);
+      rst_n && back_reg |-> state_reg != `RDS_QSTATE_HALTED)
+  else $error("rds_qmgr: squash-back in a halted queue");
+
+  a_back_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $rose(back_reg) |->
+        $past(state_reg) != `RDS_QSTATE_HALTING && $past(state_reg) != `RDS_QSTATE_HALTED)
+  else $error("rds_qmgr: squash-back started in state %0d", $past(state_reg));
+
+  a_back_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && back_reg && state_reg == `RDS_QSTATE_HALTING |=> !back_reg)
+  else $error("rds_qmgr: squash-back still running a cycle into a halt");
 
   // Outside a squash, the jobs that have not started are the youngest in flight
   a_start_behind_fetch :
