@@ -669,6 +669,11 @@
         longint answered;
         bit accepted;
         longint when;
+
+        // Wait for the previous raced job here and not right after its race. Its queue can keep
+        // parking so that it completes last, which would leave no turn for a republish.
+        while (set_in_use(RACED_SET) && stress_run) @(posedge clk);
+        if (!stress_run) break;
         job.name = "raced";
         job.set = RACED_SET;
         sw.bus.read(`RDS_REG_PART_STATUS, value);
@@ -693,7 +698,6 @@
         else races_rejected++;
         $display("tb_top: stress: publish of set %0d at %0d %s, raced against queue %0d job %0d",
                  RACED_SET, when, accepted ? "accepted" : "rejected", queue_id, job.index);
-        while (set_in_use(RACED_SET)) @(posedge clk);
       end
     end
     stress_helpers_alive--;
