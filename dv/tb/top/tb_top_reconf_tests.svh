@@ -541,6 +541,11 @@
     endcase
     if (sw.rung_index[queue_id] != sw.next_index[queue_id]) sw.doorbell(queue_id);
     wait_queue_empty(queue_id);
+
+    // Wait while either set is being republished. Both jobs took their sets before the wait for an
+    // empty queue, and the model must run them on the contents that they will be dispatched with.
+    while ((bad.set != UNPUBLISHED_SET && !set_open[bad.set]) || !set_open[follower.set])
+      @(posedge clk);
     sw.poll_pause[queue_id] = 1'b1;
     sw.enqueue(bad);
     sw.enqueue(follower);
@@ -661,6 +666,7 @@
         sw.publish(set);
         set_open[set] = 1'b1;
         publishes_done++;
+        $display("tb_top: stress: set %0d republished, cycle %0d", set, axil.cycle);
       end else begin
         int queue_id = rng.below(QUEUES);
         job_item job = stress_job(queue_id, longest);
