@@ -541,6 +541,11 @@
     endcase
     if (sw.rung_index[queue_id] != sw.next_index[queue_id]) sw.doorbell(queue_id);
     wait_queue_empty(queue_id);
+
+    // Wait while either set is being republished. Both jobs took their sets before the wait for an
+    // empty queue, and the model must run them on the contents that they will be dispatched with.
+    while ((bad.set != UNPUBLISHED_SET && !set_open[bad.set]) || !set_open[follower.set])
+      @(posedge clk);
     sw.poll_pause[queue_id] = 1'b1;
     sw.enqueue(bad);
     sw.enqueue(follower);
@@ -661,6 +666,7 @@
         sw.publish(set);
         set_open[set] = 1'b1;
         publishes_done++;
+        $display("tb_top: stress: set %0d republished, cycle %0d", set, axil.cycle);
       end else begin
         int queue_id = rng.below(QUEUES);
         job_item job = stress_job(queue_id, longest);
@@ -669,6 +675,11 @@
         longint answered;
         bit accepted;
         longint when;
+
+        // Wait for the previous raced job here and not right after its race. Its queue can keep
+        // parking so that it completes last, which would leave no turn for a republish.
+        while (set_in_use(RACED_SET) && stress_run) @(posedge clk);
+        if (!stress_run) break;
         job.name = "raced";
         job.set = RACED_SET;
         sw.bus.read(`RDS_REG_PART_STATUS, value);
@@ -693,7 +704,6 @@
         else races_rejected++;
         $display("tb_top: stress: publish of set %0d at %0d %s, raced against queue %0d job %0d",
                  RACED_SET, when, accepted ? "accepted" : "rejected", queue_id, job.index);
-        while (set_in_use(RACED_SET)) @(posedge clk);
       end
     end
     stress_helpers_alive--;
