@@ -472,6 +472,9 @@ class Scheduler:
         self.tasks = queue.PriorityQueue()
         self.order = itertools.count()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+
+    # Start the workers once the first tasks are queued, or the first few go in list order
+    def start(self):
         for thread in self.threads:
             thread.start()
 
@@ -783,6 +786,7 @@ def main():
     for tests in benches.values():
         waiting = sum(costs.get((test.name, "verilator"), default_cost(test, settings)) for test in tests)
         scheduler.submit(BUILD_COST + waiting, functools.partial(build_then_queue, tests))
+    scheduler.start()
 
     # Report each test once all its parts are in
     passed = 0
