@@ -764,37 +764,43 @@ cores, and could not have ended within 120 minutes on 2.
      - Wall-clock time
      - CPU time
      - Checks
-   * - 2 cores (``taskset -c 0,1``), commit "Name the engines of every sim
-       test in the test list"
+   * - 2 cores (``taskset -c 0,1``), release commit "Give the release
+       run's proof and gate-level times in the Verification guide"
+     - 51 min 10 s
+     - about 70 min in the parts that the runner times, the whole not
+       measured
+     - 208 passed, 0 failed
+   * - 8 cores, release commit "Give the release 2-core run of
+       continuous integration and say which commit it ran"
+     - 18 min 30 s
+     - 115 min
+     - 208 passed, 0 failed
+   * - 2 cores, an earlier commit of this version ("Name the engines of
+       every sim test in the test list")
      - 77 min 8 s
      - 135 min
      - 208 passed, 0 failed
-   * - 8 cores, this version
-     - 22 min 1 s
-     - 140 min
-     - 208 passed, 0 failed
 
-Both runs were made on a clean clone with an empty ``HOME``. The 2-core run
-had cores 0 and 1 to itself, because every other process of the machine was
-moved to the other six cores while it ran. The 8-core run had the machine to
-itself. In it the Verilator build of the top-level testbench, on 4 jobs
-beside the other workers, took 787 s, and the 35 tests that run in Verilator
-alone waited for it.
+Every run was made on a clean clone with an empty ``HOME``. The release
+8-core run had the machine to itself. In it the Verilator build of the
+top-level testbench took 624 s, and that of the core testbench 313 s, each
+on 4 jobs beside the other workers. Its CPU time is that of ``/usr/bin/time``
+around ``.ci/run``, which misses the solvers that a proof tool leaves
+running on their own. In the 2-core
+runs cores 0 and 1 were kept for the run, and every other process of the
+machine was moved to the other six cores. The release 2-core run was made on
+the release RTL and testbench, before the queue checker's squash-back
+assertions were changed to let a halt end a squash-back, before the
+stress test's publish and trap helpers were mended, and before the runner
+started its workers only once the first tasks were queued. Until then the
+first parts in list order took the workers ahead of the Verilator builds
+and the longest parts. The first two changes touch three assertions and
+two test helpers, not the tests' lengths. The earlier
+2-core run lost its last 12 minutes to one mutant, m039, whose time-out of
+240 s the runner had scaled by 4. The mutants now run with their own limits
+unscaled, and four proofs moved to faster solvers (Proof engines below).
 
-The 2-core run was made on an earlier commit of this version. Its last 12
-minutes were one mutant, m039, whose time-out of 240 s the runner had scaled
-by 4 because the mutant's run had one worker, while the other core stood
-idle. The mutants now run with their own limits unscaled. Since then two
-trap point covers, the drain bound BMC and covers and ``pe_link_gaps`` moved
-to faster solvers (Proof engines below), about 600 s of CPU less as measured
-one by one, four tests joined ``make test-reduced`` (about 230 s more), the
-seam and length assertions of the chain switch and sequencer checkers were
-added, and the queue's squash compare was rewritten. The 8-core run of this
-version still took 140 minutes of CPU time against 135, on a machine loaded
-past its cores, so the saving was not seen as a whole. The 2-core run of
-this version itself was not made.
-
-In the 2-core run the lint took about 2 minutes, the tests and proofs 59
+In the earlier 2-core run the lint took about 2 minutes, the tests and proofs 59
 minutes (the Verilator builds 1,330 s of one core, the proofs 3,440 s, the
 Verilator runs 1,460 s and the simulator runs 330 s, in wall-clock time of a
 worker), and the coverage merge, the design check and the mutants the rest.
