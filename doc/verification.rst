@@ -157,6 +157,35 @@ The corner cases of the requirements run in these tests.
        row 1, in every mode and width
      - top_lane_edges
 
+Random seeds
+------------
+
+Each randomized top-level test runs in continuous integration with one named
+seed. ``make sweep`` runs 16 of them again with 8 to 16 seeds each that the
+test list never gives them (``dv/tb/top/sweep.list``), in Verilator. On the
+release RTL it ran 156 runs and 15,840 jobs in 38 minutes on 2 workers.
+Every job agreed with the model, and 153 runs passed. The three others were
+all ``top_reconf_stress``:
+
+* ``a_back_alone`` of the queue checker fired when a DESC trap at dispatch
+  halted a queue in the cycle in which the squash-back of an accepted
+  partition change began. The queue lets a halt end a squash-back in its
+  first cycle, and the halt's squash takes its jobs, so the checker was at
+  fault. It now checks that a squash-back never starts in a halt and ends
+  in the first cycle of one (``a_back_start``, ``a_back_yields``), and the
+  Interface guide states the rule (Reconfiguration).
+* Twice the test's own check of a republish failed, because its publish
+  helper waited for a raced job whose queue kept parking, so that job
+  completed last and no republish followed. The helper now waits for that
+  job only before its next race. That change exposed a second race in the
+  test, in which a set was republished between the model's reading of it
+  and the dispatch of an injected job, and the injection now waits while
+  either of its sets is being republished.
+
+After these changes the three runs and all 16 seeds of the stress test
+passed in Verilator, and the three runs and ``top_reconf_stress`` in the
+simulator as well. The other 140 runs of the sweep were not repeated.
+
 Register interface
 ~~~~~~~~~~~~~~~~~~
 
