@@ -182,9 +182,9 @@ all ``top_reconf_stress``:
   and the dispatch of an injected job, and the injection now waits while
   either of its sets is being republished.
 
-After these changes the three runs and all 16 seeds of the stress test
-passed in Verilator, and the three runs and ``top_reconf_stress`` in the
-simulator as well. The other 140 runs of the sweep were not repeated.
+After these changes all 16 sweep seeds of the stress test, the three
+among them, passed in Verilator, and the three and ``top_reconf_stress``
+passed in the simulator as well. The other 140 runs of the sweep were not repeated.
 
 Register interface
 ~~~~~~~~~~~~~~~~~~
