@@ -1237,14 +1237,14 @@ least 31 down moves in a 64-wide band, so the cover does not reach one.
 The harness takes the band width as a parameter and chains two or four
 arrays into one ring as the chain switch does, array ``a`` at position
 ``a`` and the one sequencer leading, and the chosen PE is any PE of the
-group. The same invariants close the induction at every width. On the
-shared machine the 128-wide induction took 1,192 s and the 256-wide one
-4,688 s, and the rules took 29 to 70 s. A computed cell at PE 0 below one
-at PE 63 needs row 64, so the seam covers run to depth 80 and reach it at
-step 71 (847 to 1,075 s for the 64-wide band, 1,723 s at the seam of the
-128-wide band). These times were measured once, on the shared machine, and no
-make target measures them again. ``make formal`` runs the same tasks, and its
-verdict lines give their times on your machine.
+group. The same invariants close the induction at every width. A computed
+cell at PE 0 below one at PE 63 needs row 64, so the seam covers run to
+depth 80 and reach it at step 71. In the release run of ``make formal``
+(``JOBS=3``, the machine otherwise idle) the 128-wide induction took 713 s,
+the 256-wide one 2,716 s, the rules 28 to 37 s, and the seam covers 502 s
+for the 64-wide band and 872 s at the seam of the 128-wide band. The solver
+of the 128-wide seam cover grows to about 12 GB, and an earlier run that
+shared the machine lost it to the kernel's memory killer.
 
 The PE checker holds ``cross_lane_row`` and ``cross_lane_column``, which
 check both cross-lane conditions at every cell in simulation, the cells next
