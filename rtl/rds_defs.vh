@@ -132,7 +132,11 @@
 `define RDS_RES_CELLS 276:245
 `define RDS_RES_TAG 292:277
 `define RDS_RES_DEPTH 293
-`define RDS_RES_W 294
+`define RDS_RES_SCREENED 294
+`define RDS_RES_FILTERED 295
+`define RDS_RES_INCOMPLETE 296
+`define RDS_RES_BOUND 313:297
+`define RDS_RES_W 314
 
 // Anti-diagonal summary, from a group's reduction to its maximum unit
 `define RDS_ADS_D 15:0
@@ -209,6 +213,8 @@
 `define RDS_REG_STAT_PUBLISH_REJECTS 16'h00A4
 `define RDS_REG_STAT_IGNORED 16'h00A8
 `define RDS_REG_STAT_TRAPS 16'h00AC
+`define RDS_REG_STAT_SCREENED 16'h00B0
+`define RDS_REG_STAT_FILTERED 16'h00B4
 `define RDS_REG_QUEUE 16'h1000
 `define RDS_REG_QUEUE_STRIDE 16'h0040
 `define RDS_REG_MATRIX 16'h4000
@@ -323,6 +329,7 @@
 `define RDS_DESC_ALPHA 3
 `define RDS_DESC_BAND 5:4
 `define RDS_DESC_ZDROP_EN 6
+`define RDS_DESC_SCREEN 7
 `define RDS_DESC_SET 10:8
 `define RDS_DESC_TAG 31:16
 `define RDS_DESC_ZDROP 47:32
@@ -335,6 +342,7 @@
 `define RDS_DESC_TARGET_START 319:288
 `define RDS_DESC_QUERY_LEN 335:320
 `define RDS_DESC_TARGET_LEN 351:336
+`define RDS_DESC_LIMIT 367:352
 `define RDS_DESC_RESULT_BASE 447:384
 `define RDS_DESC_RESULT_SIZE 479:448
 
@@ -348,6 +356,9 @@
 `define RDS_CPL_MTE_OK 8
 `define RDS_CPL_BONUS 9
 `define RDS_CPL_TB 10
+`define RDS_CPL_FILTERED 11
+`define RDS_CPL_SCREENED 12
+`define RDS_CPL_INCOMPLETE 13
 `define RDS_CPL_TAG 31:16
 `define RDS_CPL_LAST_D 47:32
 `define RDS_CPL_INDEX 63:48
@@ -368,6 +379,11 @@
 `define RDS_CPL_CELLS 415:384
 `define RDS_CPL_START_I 431:416
 `define RDS_CPL_START_J 447:432
+`define RDS_CPL_BOUND 479:448
+
+// Prefilter limit and bound
+`define RDS_LIMIT_W 16
+`define RDS_SCREEN_BOUND_W 17
 
 // Operation record run length
 `define RDS_OPREC_LEN_W 28
