@@ -6,8 +6,8 @@ BUILD ?= build
 CASES ?= ../tests/cases
 REGS_INCLUDE ?= ../../sw/include
 
-MODEL_SRCS := rds_cell.c rds_band.c rds_full.c rds_common.c rds_record.c rds_model_dpi.c
-TEST_SRCS := rds_case.c rds_selftest.c rds_selftest_record.c rds_regs_check.c
+MODEL_SRCS := rds_cell.c rds_band.c rds_full.c rds_common.c rds_record.c rds_screen.c rds_model_dpi.c
+TEST_SRCS := rds_case.c rds_selftest.c rds_selftest_record.c rds_selftest_screen.c rds_regs_check.c
 # The unit testbenches compile this file themselves, so it is built here only as a check
 REF_SRCS := rds_ref.c
 HEADERS := $(wildcard *.h)

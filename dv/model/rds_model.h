@@ -172,6 +172,34 @@ uint32_t rds_full_record(const rds_full *full, int index);
 int rds_full_path_length(const rds_full *full);
 void rds_full_path_cell(const rds_full *full, int index, int *i, int *j);
 
+/* Prefilter screen; the long sequence gives the columns, bad indices count from 1, 0 for none */
+typedef struct {
+    int long_len;
+    int short_len;
+    int width;
+    int alphabet;
+    int limit;
+    const uint8_t *cols;
+    const uint8_t *rows;
+    int col_bad;
+    int row_bad;
+} rds_screen_params;
+
+typedef struct {
+    int filtered;
+    int at_once;
+    int early;
+    int incomplete;
+    uint32_t bound;
+    int count;
+    int stops;
+    int band_dp;
+} rds_screen_result;
+
+int rds_screen_run(const rds_screen_params *params, int check_dp, rds_screen_result *result);
+int rds_screen_band_dp(const rds_screen_params *params);
+const char *rds_screen_error(void);
+
 /* Sparse memory image with error ranges */
 typedef struct rds_memory rds_memory;
 rds_memory *rds_mem_create(void);
@@ -218,6 +246,10 @@ typedef struct {
     uint32_t *records;
     int records_undefined;
     rds_job *job;
+    int screened;
+    int filtered;
+    int incomplete;
+    uint32_t bound;
 } rds_outcome;
 
 typedef struct rds_system rds_system;
@@ -238,6 +270,9 @@ void rds_outcome_free(rds_outcome *outcome);
 #define RDS_FATE_WRITE_FAILED 1
 #define RDS_FATE_SQUASHED 2
 uint32_t rds_stat_cells(const uint8_t *completion, int fate);
+uint32_t rds_stat_screened(const uint8_t *completion, int fate);
+uint32_t rds_stat_filtered(const uint8_t *completion, int fate);
+const char *rds_run_error(void);
 
 /* Operation records */
 int rds_records_rescore(const rds_job_params *params, const rds_result *result,

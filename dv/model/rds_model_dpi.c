@@ -411,3 +411,88 @@ int rds_dpi_stat_cells(const int *record, int fate)
         bytes[k] = (uint8_t)((unsigned)record[k / 4] >> (8 * (k % 4)));
     return (int)rds_stat_cells(bytes, fate);
 }
+
+int rds_dpi_stat_screened(const int *record, int fate)
+{
+    uint8_t bytes[RDS_CPL_BYTES];
+    int k;
+
+    for (k = 0; k < RDS_CPL_BYTES; k++)
+        bytes[k] = (uint8_t)((unsigned)record[k / 4] >> (8 * (k % 4)));
+    return (int)rds_stat_screened(bytes, fate);
+}
+
+int rds_dpi_stat_filtered(const int *record, int fate)
+{
+    uint8_t bytes[RDS_CPL_BYTES];
+    int k;
+
+    for (k = 0; k < RDS_CPL_BYTES; k++)
+        bytes[k] = (uint8_t)((unsigned)record[k / 4] >> (8 * (k % 4)));
+    return (int)rds_stat_filtered(bytes, fate);
+}
+
+const char *rds_dpi_run_error(void)
+{
+    return rds_run_error();
+}
+
+/* Prefilter unit */
+static rds_screen_result screen_last;
+static uint8_t screen_cols[RDS_DNA_MAX_LEN];
+static uint8_t screen_rows[RDS_DNA_MAX_LEN];
+
+int rds_dpi_screen(const int *cols, const int *rows, int long_len, int short_len, int width,
+                   int alphabet, int limit, int col_bad, int row_bad, int *filtered,
+                   int *incomplete, int *bound)
+{
+    rds_screen_params params;
+    int k;
+
+    *filtered = 0;
+    *incomplete = 0;
+    *bound = 0;
+    if (long_len < 1 || long_len > RDS_DNA_MAX_LEN || short_len < 1 || short_len > long_len)
+        return -1;
+    for (k = 0; k < long_len; k++)
+        screen_cols[k] = (uint8_t)cols[k];
+    for (k = 0; k < short_len; k++)
+        screen_rows[k] = (uint8_t)rows[k];
+
+    /* Indices from the testbench count from 0, and -1 means none */
+    params.long_len = long_len;
+    params.short_len = short_len;
+    params.width = width;
+    params.alphabet = alphabet;
+    params.limit = limit & 0xFFFF;
+    params.cols = screen_cols;
+    params.rows = screen_rows;
+    params.col_bad = col_bad >= 0 && col_bad < long_len ? col_bad + 1 : 0;
+    params.row_bad = row_bad >= 0 && row_bad < short_len ? row_bad + 1 : 0;
+    if (rds_screen_run(&params, 1, &screen_last) != 0)
+        return -1;
+    *filtered = screen_last.filtered;
+    *incomplete = screen_last.incomplete;
+    *bound = (int)screen_last.bound;
+    return 0;
+}
+
+int rds_dpi_screen_count(void)
+{
+    return screen_last.count;
+}
+
+int rds_dpi_screen_stops(void)
+{
+    return screen_last.stops;
+}
+
+int rds_dpi_screen_band_dp(void)
+{
+    return screen_last.band_dp;
+}
+
+const char *rds_dpi_screen_error(void)
+{
+    return rds_screen_error();
+}

@@ -88,6 +88,18 @@ long long rds_dpi_rec_addr(void);
 int rds_dpi_rec_word(int index);
 int rds_dpi_rec_undefined(void);
 int rds_dpi_stat_cells(const int *record, int fate);
+int rds_dpi_stat_screened(const int *record, int fate);
+int rds_dpi_stat_filtered(const int *record, int fate);
+const char *rds_dpi_run_error(void);
+
+/* Prefilter unit */
+int rds_dpi_screen(const int *cols, const int *rows, int long_len, int short_len, int width,
+                   int alphabet, int limit, int col_bad, int row_bad, int *filtered,
+                   int *incomplete, int *bound);
+int rds_dpi_screen_count(void);
+int rds_dpi_screen_stops(void);
+int rds_dpi_screen_band_dp(void);
+const char *rds_dpi_screen_error(void);
 
 #ifdef __cplusplus
 }

@@ -1,5 +1,6 @@
 /* Descriptor and completion record layer */
 
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -321,6 +322,87 @@ static void load_sequence(const rds_memory *memory, const sequence_view *view,
     }
 }
 
+static char run_message[256];
+
+const char *rds_run_error(void)
+{
+    return run_message;
+}
+
+/* First aligned residue, from 1, that is outside its window or reads back an error */
+static int first_bad(const rds_memory *memory, const sequence_view *view, int alphabet)
+{
+    int k;
+
+    for (k = 1; k <= view->length; k++) {
+        uint64_t index = view->start + (uint64_t)(k - 1);
+
+        if (index >= view->window ||
+            rds_mem_read_fails(memory, residue_addr(view->base, index, alphabet), 1))
+            return k;
+    }
+    return 0;
+}
+
+/* Screen a global job; the longer sequence gives the columns, the target on a tie */
+static int screen_job(const rds_memory *memory, const uint8_t *desc, const uint8_t *query,
+                      const uint8_t *target, const sequence_view *query_view,
+                      const sequence_view *target_view, rds_outcome *outcome)
+{
+    unsigned control = (unsigned)get_le(desc, DESC_CONTROL, 2);
+    int query_len = query_view->length;
+    int target_len = target_view->length;
+    int alphabet = (int)((control >> 3) & 1);
+    int query_cols = query_len > target_len;
+    rds_screen_params params;
+    rds_screen_result result;
+
+    params.long_len = query_cols ? query_len : target_len;
+    params.short_len = query_cols ? target_len : query_len;
+    params.width = 64 << ((control >> 4) & 3);
+    params.alphabet = alphabet;
+    params.limit = (int)get_le(desc, DESC_LIMIT, 2);
+    params.cols = query_cols ? query : target;
+    params.rows = query_cols ? target : query;
+    params.col_bad = 0;
+    params.row_bad = 0;
+
+    /* Bad residues only matter when the walk runs */
+    if (params.long_len - params.short_len <= params.limit) {
+        int query_bad = first_bad(memory, query_view, alphabet);
+        int target_bad = first_bad(memory, target_view, alphabet);
+
+        params.col_bad = query_cols ? query_bad : target_bad;
+        params.row_bad = query_cols ? target_bad : query_bad;
+    }
+
+    if (rds_screen_run(&params, 1, &result) != 0) {
+        snprintf(run_message, sizeof(run_message), "%s", rds_screen_error());
+        return -1;
+    }
+    outcome->screened = 1;
+    outcome->filtered = result.filtered;
+    outcome->incomplete = result.incomplete;
+    outcome->bound = result.bound;
+    return 0;
+}
+
+/* Screening facts go into every record of a screened job */
+static void mark_screened(uint8_t *cpl, const rds_outcome *outcome)
+{
+    uint64_t status = get_le(cpl, CPL_STATUS, 2);
+
+    if (!outcome->screened)
+        return;
+    status |= STATUS_SCREENED;
+    if (outcome->filtered)
+        status |= STATUS_FILTERED;
+    if (outcome->incomplete)
+        status |= STATUS_INCOMPLETE;
+    put_le(cpl, CPL_STATUS, 2, status);
+    put_le(cpl, CPL_BOUND, 4, outcome->bound);
+}
+
 static void fill_header(uint8_t *cpl, int status, int tag, const rds_desc_context *context)
 {
     memset(cpl, 0, RDS_CPL_BYTES);
@@ -377,6 +459,8 @@ static int validate(const uint8_t *desc, int group_width, int *parked)
         return RDS_CAUSE_DESC;
     if (traceback && (result_base & 3) != 0)
         return RDS_CAUSE_DESC;
+    if ((control & CONTROL_SCREEN) && (mode != RDS_MODE_GLOBAL || traceback))
+        return RDS_CAUSE_DESC;
     if (group_width != 0 && group_width != (64 << band)) {
         *parked = 1;
         return RDS_CAUSE_NONE;
@@ -406,6 +490,7 @@ int rds_run_desc(rds_system *system, const uint8_t *desc, int descriptor_error,
     int k;
 
     rds_outcome_free(outcome);
+    run_message[0] = '\0';
 
     /* Descriptor read error comes first */
     if (descriptor_error) {
@@ -470,11 +555,30 @@ int rds_run_desc(rds_system *system, const uint8_t *desc, int descriptor_error,
     params.query = query;
     params.target = target;
 
+    /* Screen before the run, and complete a filtered job without running it */
+    if (control & CONTROL_SCREEN) {
+        if (screen_job(system->memory, desc, query, target, &query_view, &target_view,
+                       outcome) != 0) {
+            free(query);
+            free(target);
+            return -1;
+        }
+        if (outcome->filtered) {
+            free(query);
+            free(target);
+            fill_header(outcome->completion, 0, (int)get_le(desc, DESC_TAG, 2), context);
+            mark_screened(outcome->completion, outcome);
+            return 0;
+        }
+    }
+
     outcome->job = rds_job_run(&params, 0);
     free(query);
     free(target);
-    if (!outcome->job)
+    if (!outcome->job) {
+        snprintf(run_message, sizeof(run_message), "%s", rds_job_error());
         return -1;
+    }
 
     /* Find where a bad residue is first needed */
     load_sequence(system->memory, &query_view, alphabet, NULL, outcome->job, 1,
@@ -502,6 +606,7 @@ int rds_run_desc(rds_system *system, const uint8_t *desc, int descriptor_error,
             status |= STATUS_MTE_OK;
         fill_header(outcome->completion, status, (int)get_le(desc, DESC_TAG, 2), context);
         fill_result(outcome->completion, r);
+        mark_screened(outcome->completion, outcome);
         return 0;
     }
 
@@ -563,11 +668,13 @@ int rds_run_desc(rds_system *system, const uint8_t *desc, int descriptor_error,
             put_le(outcome->completion, CPL_START_I, 2, (uint64_t)r->start_i);
             put_le(outcome->completion, CPL_START_J, 2, (uint64_t)r->start_j);
         }
+        mark_screened(outcome->completion, outcome);
         return 0;
     }
 
     fill_header(outcome->completion, status, (int)get_le(desc, DESC_TAG, 2), context);
     fill_result(outcome->completion, r);
+    mark_screened(outcome->completion, outcome);
     return 0;
 }
 
@@ -587,4 +694,19 @@ uint32_t rds_stat_cells(const uint8_t *completion, int fate)
     if (fate == RDS_FATE_SQUASHED)
         return 0;
     return (uint32_t)get_le(completion, CPL_CELLS, 4);
+}
+
+/* STAT_SCREENED and STAT_FILTERED count visible records, as STAT_JOBS does */
+uint32_t rds_stat_screened(const uint8_t *completion, int fate)
+{
+    if (fate != RDS_FATE_WRITTEN)
+        return 0;
+    return (get_le(completion, CPL_STATUS, 2) & STATUS_SCREENED) != 0;
+}
+
+uint32_t rds_stat_filtered(const uint8_t *completion, int fate)
+{
+    if (fate != RDS_FATE_WRITTEN)
+        return 0;
+    return (get_le(completion, CPL_STATUS, 2) & STATUS_FILTERED) != 0;
 }

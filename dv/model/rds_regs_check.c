@@ -80,6 +80,28 @@ int rds_regs_agree(char *message, size_t size)
     SAME(RDS_CAUSE_AXI_WRITE, 7);
     SAME(RDS_CPL_QUEUE_MASK << RDS_CPL_QUEUE_SHIFT, 0xF);
 
+    /* Prefilter fields and counters */
+#ifdef RDS_DESC_SCREEN_SHIFT
+    SAME(RDS_DESC_SCREEN_SHIFT, 7);
+    SAME(RDS_DESC_SCREEN_MASK, 1);
+    SAME(RDS_DESC_LIMIT_OFFSET, DESC_LIMIT);
+    SAME(RDS_DESC_LIMIT_MASK, 0xFFFF);
+    SAME(1u << RDS_CPL_FILTERED_SHIFT, STATUS_FILTERED);
+    SAME(RDS_CPL_FILTERED_MASK, 1);
+    SAME(1u << RDS_CPL_SCREENED_SHIFT, STATUS_SCREENED);
+    SAME(RDS_CPL_SCREENED_MASK, 1);
+    SAME(1u << RDS_CPL_INCOMPLETE_SHIFT, STATUS_INCOMPLETE);
+    SAME(RDS_CPL_INCOMPLETE_MASK, 1);
+    SAME(RDS_CPL_BOUND_OFFSET, CPL_BOUND);
+    SAME(RDS_CPL_BOUND_MASK, 0xFFFFFFFFL);
+    SAME(RDS_REG_STAT_SCREENED, 0x00B0);
+    SAME(RDS_REG_STAT_FILTERED, 0x00B4);
+    SAME(1u << RDS_DESC_SCREEN_SHIFT, CONTROL_SCREEN);
+#else
+    snprintf(message, size, "rds_regs.h has no prefilter fields (RDS_DESC_SCREEN_SHIFT)");
+    return -1;
+#endif
+
     /* Global register addresses, as the interface chapter gives them */
     SAME(RDS_REG_ID, 0x0000);
     SAME(RDS_REG_VERSION, 0x0004);

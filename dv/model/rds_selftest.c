@@ -9,6 +9,7 @@
 #include "rds_case.h"
 #include "rds_model.h"
 #include "rds_selftest_record.h"
+#include "rds_selftest_screen.h"
 
 static long passed;
 static long failed;
@@ -597,6 +598,9 @@ int main(int argc, char **argv)
            (double)(clock() - start) / CLOCKS_PER_SEC);
     printf("model selftest: record layer, descriptors, traps and memory\n");
     rds_record_selftest(&passed, &failed);
+
+    printf("model selftest: prefilter bound\n");
+    rds_screen_selftest(&passed, &failed);
 
     /* Require every cell case, with and without the zero candidate */
     printf("model selftest: cell cases (cells, local zero wins):");

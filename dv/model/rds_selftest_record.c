@@ -32,6 +32,8 @@ typedef struct {
     int target_len;
     uint64_t result_base;
     uint64_t result_size;
+    int screen;
+    int limit;
 } desc_fields;
 
 static long record_passed;
@@ -62,7 +64,8 @@ static uint64_t get_le(const uint8_t *bytes, int offset, int width)
 static void make_desc(uint8_t *desc, const desc_fields *f)
 {
     unsigned control = (unsigned)(f->mode | f->traceback << 2 | f->alphabet << 3 |
-                                  f->band << 4 | f->zdrop_en << 6 | f->set << 8);
+                                  f->band << 4 | f->zdrop_en << 6 | f->screen << 7 |
+                                  f->set << 8);
 
     memset(desc, 0, RDS_DESC_BYTES);
     put_le(desc, 0, 2, control);
@@ -77,6 +80,7 @@ static void make_desc(uint8_t *desc, const desc_fields *f)
     put_le(desc, 36, 4, f->target_start);
     put_le(desc, 40, 2, (uint64_t)f->query_len);
     put_le(desc, 42, 2, (uint64_t)f->target_len);
+    put_le(desc, 44, 2, (uint64_t)f->limit);
     put_le(desc, 48, 8, f->result_base);
     put_le(desc, 56, 4, f->result_size);
 }
@@ -837,6 +841,324 @@ static void test_stat_cells(rds_system *system)
     report(name, before);
 }
 
+/* Screening: expected record of a job that passes, from the same job without screening */
+static void run_plain(rds_system *system, const desc_fields *f, uint8_t *cpl)
+{
+    desc_fields plain = *f;
+    rds_outcome out;
+
+    plain.screen = 0;
+    plain.limit = 0;
+    rds_outcome_init(&out);
+    if (run(system, &plain, 0, &out) != 0)
+        memset(cpl, 0xFF, RDS_CPL_BYTES);
+    else
+        memcpy(cpl, out.completion, RDS_CPL_BYTES);
+    rds_outcome_free(&out);
+}
+
+/* Screened jobs that pass carry the plain record plus SCREENED, INCOMPLETE and BOUND */
+static void expect_passed(rds_system *system, const char *name, const desc_fields *f,
+                          int incomplete, uint32_t bound)
+{
+    uint8_t plain[RDS_CPL_BYTES];
+    rds_outcome out;
+    char text[160];
+    int k;
+    int same = 1;
+
+    run_plain(system, f, plain);
+    put_le(plain, 0, 2, get_le(plain, 0, 2) | 0x1000 | (uint64_t)incomplete << 13);
+    put_le(plain, 56, 4, bound);
+    rds_outcome_init(&out);
+    check(name, run(system, f, 0, &out) == 0, rds_run_error());
+    for (k = 0; k < RDS_CPL_BYTES; k++)
+        if (out.completion[k] != plain[k])
+            same = 0;
+    snprintf(text, sizeof(text), "record differs: status %04x BOUND %u, expected %04x %u",
+             (unsigned)get_le(out.completion, 0, 2), (unsigned)get_le(out.completion, 56, 4),
+             (unsigned)get_le(plain, 0, 2), (unsigned)bound);
+    check(name, same, text);
+    check(name, rds_stat_screened(out.completion, RDS_FATE_WRITTEN) == 1 &&
+                    rds_stat_filtered(out.completion, RDS_FATE_WRITTEN) == 0,
+          "STAT_SCREENED and STAT_FILTERED of a passed job");
+    rds_outcome_free(&out);
+}
+
+/* A filtered record holds only its identity, the three bits and BOUND */
+static void expect_filtered(rds_system *system, const char *name, const desc_fields *f,
+                            uint32_t bound)
+{
+    rds_outcome out;
+    const uint8_t *cpl = out.completion;
+    char text[160];
+    int k;
+    int zero = 1;
+
+    rds_outcome_init(&out);
+    check(name, run(system, f, 0, &out) == 0 && !out.parked, rds_run_error());
+    snprintf(text, sizeof(text), "status %04x BOUND %u, expected 1800 %u",
+             (unsigned)get_le(cpl, 0, 2), (unsigned)get_le(cpl, 56, 4), (unsigned)bound);
+    check(name, get_le(cpl, 0, 2) == 0x1800 && get_le(cpl, 56, 4) == bound, text);
+    check(name, get_le(cpl, 2, 2) == (uint64_t)f->tag && get_le(cpl, 6, 2) == 0x2222 &&
+                    get_le(cpl, 8, 2) == 0x3333 && get_le(cpl, 10, 2) == 5,
+          "tag, index, sequence and queue");
+    for (k = 4; k < RDS_CPL_BYTES; k++)
+        if (cpl[k] && !(k >= 6 && k < 12) && !(k >= 56 && k < 60))
+            zero = 0;
+    check(name, zero, "other fields not zero");
+    check(name, out.cause == RDS_CAUSE_NONE && out.job == NULL && out.record_count == 0,
+          "filtered job ran or trapped");
+    check(name, rds_stat_screened(cpl, RDS_FATE_WRITTEN) == 1 &&
+                    rds_stat_filtered(cpl, RDS_FATE_WRITTEN) == 1 &&
+                    rds_stat_filtered(cpl, RDS_FATE_SQUASHED) == 0 &&
+                    rds_stat_screened(cpl, RDS_FATE_WRITE_FAILED) == 0 &&
+                    rds_stat_cells(cpl, RDS_FATE_WRITTEN) == 0,
+          "statistics of a filtered record");
+    rds_outcome_free(&out);
+}
+
+static void screen_fields(desc_fields *f, int m, int n, int limit)
+{
+    default_fields(f, m, n);
+    f->mode = RDS_MODE_GLOBAL;
+    f->traceback = 0;
+    f->result_size = 0;
+    f->screen = 1;
+    f->limit = limit;
+}
+
+static void test_screen_rules(rds_system *system)
+{
+    desc_fields base;
+    desc_fields f;
+    rds_outcome out;
+    const char *name;
+    long before;
+
+    screen_fields(&base, 50, 50, 100);
+    fill_symbols(query_symbols, 50, 0, 51);
+    mutate(query_symbols, target_symbols, 50, 0, 52);
+    prepare(system, &base);
+
+    /* SCREEN needs a global score-only job; the trap record is not screened */
+    f = base;
+    f.mode = RDS_MODE_EXTEND;
+    expect_early_trap(system, "record_screen_extension", &f, RDS_CAUSE_DESC);
+    f = base;
+    f.mode = RDS_MODE_LOCAL;
+    expect_early_trap(system, "record_screen_local", &f, RDS_CAUSE_DESC);
+    f = base;
+    f.traceback = 1;
+    f.result_size = 4096;
+    expect_early_trap(system, "record_screen_traceback", &f, RDS_CAUSE_DESC);
+    f = base;
+    f.set = 6;
+    expect_early_trap(system, "record_screen_set_unpublished", &f, RDS_CAUSE_SET);
+
+    /* The new rule comes before width parking */
+    name = "record_screen_rule_before_parking";
+    before = record_failed;
+    f = base;
+    f.mode = RDS_MODE_EXTEND;
+    f.band = 1;
+    rds_outcome_init(&out);
+    check(name, run(system, &f, 64, &out) == 0 && !out.parked && out.cause == RDS_CAUSE_DESC,
+          "parked or not trapped");
+    rds_outcome_free(&out);
+    f = base;
+    f.band = 1;
+    check(name, run(system, &f, 64, &out) == 0 && out.parked, "legal screened job not parked");
+    rds_outcome_free(&out);
+    report(name, before);
+
+    /* A job with SCREEN clear ignores LIMIT */
+    name = "record_screen_clear_ignores_limit";
+    before = record_failed;
+    f = base;
+    f.screen = 0;
+    f.limit = 0;
+    {
+        uint8_t plain[RDS_CPL_BYTES];
+
+        run_plain(system, &f, plain);
+        f.limit = 3;
+        rds_outcome_init(&out);
+        check(name, run(system, &f, 0, &out) == 0, "run");
+        check(name, memcmp(plain, out.completion, RDS_CPL_BYTES) == 0, "record differs");
+        check(name, get_le(out.completion, 56, 8) == 0 &&
+                        (get_le(out.completion, 0, 2) & 0x3800) == 0,
+              "screening fields set");
+        check(name, rds_stat_screened(out.completion, RDS_FATE_WRITTEN) == 0, "STAT_SCREENED");
+        rds_outcome_free(&out);
+    }
+    report(name, before);
+}
+
+static void test_screen_outcomes(rds_system *system)
+{
+    desc_fields f;
+    const char *name;
+    long before;
+    int k;
+
+    /* Length difference above the limit, filtered without reading, window error ignored */
+    name = "record_screen_filtered_at_once";
+    before = record_failed;
+    screen_fields(&f, 60, 90, 29);
+    fill_symbols(query_symbols, 60, 0, 61);
+    mutate(query_symbols, target_symbols, 90, 0, 62);
+    f.target_window = f.target_start;
+    prepare(system, &f);
+    expect_filtered(system, name, &f, 30);
+    report(name, before);
+
+    /* The query is the longer one here, so it gives the columns */
+    name = "record_screen_filtered_at_once_query_longer";
+    before = record_failed;
+    screen_fields(&f, 300, 100, 199);
+    f.alphabet = RDS_ALPHA_PROT5;
+    f.set = 2;
+    fill_symbols(query_symbols, 300, 1, 63);
+    fill_symbols(target_symbols, 100, 1, 64);
+    prepare(system, &f);
+    expect_filtered(system, name, &f, 200);
+    report(name, before);
+
+    /* Unrelated sequences of equal length stop early */
+    name = "record_screen_filtered_early";
+    before = record_failed;
+    screen_fields(&f, 400, 400, 20);
+    fill_symbols(query_symbols, 400, 0, 65);
+    fill_symbols(target_symbols, 400, 0, 66);
+    prepare(system, &f);
+    expect_filtered(system, name, &f, 21);
+    report(name, before);
+
+    /* Related sequences pass and run as without screening */
+    name = "record_screen_passed_dna";
+    before = record_failed;
+    screen_fields(&f, 300, 310, 200);
+    fill_symbols(query_symbols, 300, 0, 67);
+    mutate(query_symbols, target_symbols, 310, 0, 68);
+    prepare(system, &f);
+    {
+        rds_screen_params params;
+        rds_screen_result result;
+
+        params.long_len = 310;
+        params.short_len = 300;
+        params.width = 64;
+        params.alphabet = RDS_ALPHA_DNA2;
+        params.limit = 200;
+        params.cols = target_symbols;
+        params.rows = query_symbols;
+        params.col_bad = 0;
+        params.row_bad = 0;
+        check(name, rds_screen_run(&params, 1, &result) == 0 && !result.filtered &&
+                        result.bound >= 10,
+              "walk");
+        expect_passed(system, name, &f, 0, result.bound);
+    }
+    report(name, before);
+
+    /* A protein job on a 128-wide band whose query gives the columns */
+    name = "record_screen_passed_protein";
+    before = record_failed;
+    screen_fields(&f, 220, 200, 400);
+    f.alphabet = RDS_ALPHA_PROT5;
+    f.band = 1;
+    f.set = 2;
+    fill_symbols(target_symbols, 200, 1, 69);
+    mutate(target_symbols, query_symbols, 220, 1, 70);
+    prepare(system, &f);
+    {
+        rds_screen_params params;
+        rds_screen_result result;
+
+        params.long_len = 220;
+        params.short_len = 200;
+        params.width = 128;
+        params.alphabet = RDS_ALPHA_PROT5;
+        params.limit = 400;
+        params.cols = query_symbols;
+        params.rows = target_symbols;
+        params.col_bad = 0;
+        params.row_bad = 0;
+        check(name, rds_screen_run(&params, 1, &result) == 0 && !result.filtered, "walk");
+        expect_passed(system, name, &f, 0, result.bound);
+    }
+    report(name, before);
+
+    /* A window end in the target makes the walk incomplete, and the run traps on it */
+    name = "record_screen_incomplete_window";
+    before = record_failed;
+    screen_fields(&f, 300, 300, 200);
+    fill_symbols(query_symbols, 300, 0, 71);
+    for (k = 0; k < 300; k++)
+        target_symbols[k] = query_symbols[k];
+    f.target_window = f.target_start + 120;
+    prepare(system, &f);
+    {
+        rds_screen_params params;
+        rds_screen_result result;
+        rds_outcome out;
+
+        params.long_len = 300;
+        params.short_len = 300;
+        params.width = 64;
+        params.alphabet = RDS_ALPHA_DNA2;
+        params.limit = 200;
+        params.cols = target_symbols;
+        params.rows = query_symbols;
+        params.col_bad = 121;
+        params.row_bad = 0;
+        check(name, rds_screen_run(&params, 1, &result) == 0 && result.incomplete &&
+                        !result.filtered,
+              "walk not incomplete");
+        expect_passed(system, name, &f, 1, result.bound);
+        rds_outcome_init(&out);
+        check(name, run(system, &f, 0, &out) == 0 && out.cause == RDS_CAUSE_WINDOW &&
+                        (get_le(out.completion, 0, 2) & 0x3810) == 0x3010,
+              "trap record without SCREENED and INCOMPLETE");
+        rds_outcome_free(&out);
+    }
+    report(name, before);
+
+    /* A read error in the query's first beat ends the walk at its first stop */
+    name = "record_screen_incomplete_read_error";
+    before = record_failed;
+    screen_fields(&f, 200, 200, 200);
+    fill_symbols(query_symbols, 200, 0, 73);
+    mutate(query_symbols, target_symbols, 200, 0, 74);
+    prepare(system, &f);
+    rds_mem_add_read_error(rds_system_memory(system), QUERY_BASE + f.query_start / 4, 1);
+    {
+        rds_outcome out;
+
+        rds_outcome_init(&out);
+        check(name, run(system, &f, 0, &out) == 0 && out.cause == RDS_CAUSE_AXI_READ &&
+                        (get_le(out.completion, 0, 2) & 0x3800) == 0x3000 &&
+                        get_le(out.completion, 56, 4) == 0,
+              "expected an incomplete walk with B 0 and a read trap");
+        rds_outcome_free(&out);
+        expect_passed(system, name, &f, 1, 0);
+    }
+    rds_mem_clear_errors(rds_system_memory(system));
+    report(name, before);
+
+    /* A bad residue the walk never needs leaves it complete */
+    name = "record_screen_bad_after_early_stop";
+    before = record_failed;
+    screen_fields(&f, 400, 400, 5);
+    fill_symbols(query_symbols, 400, 0, 75);
+    fill_symbols(target_symbols, 400, 0, 76);
+    f.query_window = f.query_start + 350;
+    prepare(system, &f);
+    expect_filtered(system, name, &f, 6);
+    report(name, before);
+}
+
 int rds_record_selftest(long *passed, long *failed)
 {
     rds_system *system = rds_system_create();
@@ -864,6 +1186,8 @@ int rds_record_selftest(long *passed, long *failed)
     test_result_overflow(system);
     test_write_error(system);
     test_stat_cells(system);
+    test_screen_rules(system);
+    test_screen_outcomes(system);
 
     rds_system_free(system);
     *passed += record_passed;
