@@ -461,6 +461,13 @@ module tb_prefilter;
         plan.push_back(job);
       end
     end
+
+    // Longest DNA job, whose length encodes as 16'h8000
+    job = new_job("longest", SCREEN_MAX, SCREEN_MAX - 700, 64, 0, 65535);
+    job.cols = random_symbols(SCREEN_MAX, 0);
+    job.rows = related_copy(job.cols, 0, 5, SCREEN_MAX - 700);
+    job.short_len = job.rows.size();
+    plan.push_back(job);
     foreach (plan[k]) model_job(plan[k]);
   endfunction
 
