@@ -54,6 +54,8 @@ module tb_prefilter;
     int cols[];
     int rows[];
     int abort_after = NONE;
+    bit abort_shown;
+    int reset_after = NONE;
     bit measure;
     bit hand_known;
     int hand_filtered;
@@ -141,6 +143,9 @@ module tb_prefilter;
   int gap_pct = 20;
   int ready_pct = 60;
   int abort_pct = 5;
+  int shown_pct = 0;
+  int reset_pct = 0;
+  int reset_left;
   int max_errors = 5;
   int watchdog_cycles = 100000;
   int progress_every = 25;
@@ -176,6 +181,8 @@ module tb_prefilter;
   int errors;
   int finished;
   int aborted;
+  int aborted_shown;
+  int resets;
   int filtered_at_once;
   int filtered_early;
   int passed_complete;
@@ -347,8 +354,11 @@ module tb_prefilter;
     end else if (roll < 90) job.limit = 65535;
     else job.limit = diff + pick.below(65536 - diff);
 
-    if (allow_abort && pick.chance(abort_pct))
+    if (allow_abort && pick.chance(abort_pct)) begin
       job.abort_after = pick.range(1, 10 + job.long_len * job.width / 256);
+      job.abort_shown = pick.chance(shown_pct);
+    end
+    if (pick.chance(reset_pct)) job.reset_after = pick.range(1, 10 + job.long_len * job.width / 256);
     model_job(job);
     plan.push_back(job);
   endfunction
@@ -654,9 +664,27 @@ module tb_prefilter;
       start_limit <= timing.below(65536);
     end
 
-    // Abort in mid-walk, never in a cycle that could take the verdict
+    // Reset in mid-walk drops the job like an abort
+    if (job != null && started && job.reset_after != NONE && cycle - start_cycle >= job.reset_after) begin
+      resets++;
+      active = null;
+      started = 1'b0;
+      reset_left = timing.range(1, 3);
+      rst_n <= 1'b0;
+      start_valid <= 1'b0;
+      long_valid <= 1'b0;
+      short_valid <= 1'b0;
+      verdict_ready <= 1'b0;
+      verdict_waiting = 1'b0;
+      last_progress = cycle;
+      return;
+    end
+
+    // Abort in mid-walk in a cycle that cannot take the verdict, or while the verdict waits
     if (job != null && started && job.abort_after != NONE && !aborting &&
-        cycle - start_cycle >= job.abort_after && verdict_valid !== 1'b1) begin
+        (job.abort_shown ? verdict_valid === 1'b1 && verdict_cycle < cycle :
+                           cycle - start_cycle >= job.abort_after && verdict_valid !== 1'b1)) begin
+      if (job.abort_shown) aborted_shown++;
       aborting = 1'b1;
       abort <= 1'b1;
       long_valid <= 1'b0;
@@ -669,7 +697,7 @@ module tb_prefilter;
     if (job != null && started) begin
       drive_stream(1'b1, long_fire, job);
       drive_stream(1'b0, short_fire, job);
-      verdict_ready <= timing.below(100) < ready_pct;
+      verdict_ready <= job.abort_shown ? 1'b0 : timing.below(100) < ready_pct;
     end else begin
       long_valid <= 1'b0;
       short_valid <= 1'b0;
@@ -700,6 +728,14 @@ module tb_prefilter;
 
   always @(posedge clk) begin
     if (rst_n) step();
+    else if (reset_left > 0) begin
+      cycle++;
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        idle_check = 1'b1;
+      end
+    end
   end
 
   function automatic void require(bit condition, string what);
@@ -724,7 +760,17 @@ module tb_prefilter;
       "prefilter_random": for (int k = 0; k < job_count; k++) add_random(width_setting, 1'b1);
       "prefilter_abort": begin
         abort_pct = 50;
+        shown_pct = 20;
         for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b1);
+      end
+      "prefilter_abort_waiting": begin
+        abort_pct = 40;
+        shown_pct = 100;
+        for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b1);
+      end
+      "prefilter_reset": begin
+        reset_pct = 40;
+        for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b0);
       end
       "prefilter_directed": add_directed();
       "prefilter_rate": begin
@@ -750,6 +796,7 @@ module tb_prefilter;
     end
     repeat (4) @(posedge clk);
 
+    $display("tb_prefilter: %0d resets in mid-walk, %0d aborts of a waiting verdict", resets, aborted_shown);
     $display("tb_prefilter: %0d jobs done, %0d aborted: %0d filtered at once (slowest %0d cycles), %0d filtered early, %0d passed, %0d passed incomplete, %0d checked against hand values",
              finished, aborted, filtered_at_once, worst_at_once, filtered_early, passed_complete,
              passed_incomplete, hand_checked);
@@ -761,6 +808,8 @@ module tb_prefilter;
       require(aborted > 0, "an abort");
     end
     if (test_name == "prefilter_abort") require(aborted >= job_count / 4, "aborts in mid-walk");
+    if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 4, "aborts of a waiting verdict");
+    if (test_name == "prefilter_reset") require(resets >= job_count / 8, "resets in mid-walk");
     if (test_name == "prefilter_directed") require(hand_checked == hand_total && hand_total > 0, "every hand-derived case");
     if (test_name == "prefilter_rate")
       for (int k = 0; k < 3; k++) require(rate_done[k], "rate measured at every width");
