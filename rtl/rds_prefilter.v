@@ -431,7 +431,7 @@ module rds_prefilter (
   );
 
   // Outputs
-  assign start_ready_o = idle;
+  assign start_ready_o = idle && rst_n;
   assign long_ready_o = running && long_take;
   assign want_o = running && !land_done;
   assign verdict_valid_o = state_reg == STATE_VERDICT && !abort_i;

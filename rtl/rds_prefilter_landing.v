@@ -31,7 +31,6 @@ module rds_prefilter_landing #(
 
   reg [OFFSET_W-1:0] offset_reg;
   reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] left_reg;
   reg done_reg;
   reg early_reg;
   reg incomplete_reg;
@@ -53,8 +52,9 @@ module rds_prefilter_landing #(
   end
 
   // Hop through the stops that land inside the group
-  // The budget left is E minus the count, so a charged stop with none left is
-  // the early stop.
+  // The count stays at most E while the walk runs, so a charged stop with no
+  // room left is the early stop.
+  wire [COUNT_W-1:0] room = {{(COUNT_W - LIMIT_W) {1'b0}}, limit_i} - count_reg;
   reg [OFFSET_W-1:0] offset;
   reg [COUNT_W-1:0] spent;
   reg stop;
@@ -76,7 +76,7 @@ module rds_prefilter_landing #(
           stop = 1'b1;
         end else begin
           if (charged[offset[SELECT_W-1:0]]) begin
-            if (spent == left_reg) begin
+            if (spent == room) begin
               stop  = 1'b1;
               early = 1'b1;
             end
@@ -93,14 +93,12 @@ module rds_prefilter_landing #(
     if (!rst_n || clear_i) begin
       offset_reg <= {OFFSET_W{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
-      left_reg <= {{(COUNT_W - LIMIT_W) {1'b0}}, limit_i};
       done_reg <= 1'b0;
       early_reg <= 1'b0;
       incomplete_reg <= 1'b0;
     end else if (step_i && !done_reg) begin
       offset_reg <= stop ? offset : offset - GROUP_OFFSET;
       count_reg <= count_reg + spent;
-      left_reg <= left_reg - spent;
       done_reg <= stop;
       early_reg <= early;
       incomplete_reg <= incomplete;
