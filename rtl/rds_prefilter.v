@@ -3,36 +3,36 @@
 `include "rds_defs.vh"
 
 module rds_prefilter (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // job start
-    input  wire                            start_valid_i,
-    output wire                            start_ready_o,
-    input  wire [                     1:0] start_band_i,
-    input  wire                            start_alpha_i,
-    input  wire [        `RDS_COORD_W-1:0] start_long_len_i,
-    input  wire [        `RDS_COORD_W-1:0] start_short_len_i,
-    input  wire [        `RDS_LIMIT_W-1:0] start_limit_i,
+    input  wire                           start_valid_i,
+    output wire                           start_ready_o,
+    input  wire [                    1:0] start_band_i,
+    input  wire                           start_alpha_i,
+    input  wire [       `RDS_COORD_W-1:0] start_long_len_i,
+    input  wire [       `RDS_COORD_W-1:0] start_short_len_i,
+    input  wire [       `RDS_LIMIT_W-1:0] start_limit_i,
     // abort
-    input  wire                            abort_i,
+    input  wire                           abort_i,
     // column residues
-    input  wire                            long_valid_i,
-    output wire                            long_ready_o,
-    input  wire [      4*`RDS_SYM_W-1:0]   long_sym_i,
-    input  wire [                     3:0] long_bad_i,
+    input  wire                           long_valid_i,
+    output wire                           long_ready_o,
+    input  wire [       4*`RDS_SYM_W-1:0] long_sym_i,
+    input  wire [                    3:0] long_bad_i,
     // row residues
-    input  wire                            short_valid_i,
-    output wire                            short_ready_o,
-    input  wire [      4*`RDS_SYM_W-1:0]   short_sym_i,
-    input  wire [                     3:0] short_bad_i,
+    input  wire                           short_valid_i,
+    output wire                           short_ready_o,
+    input  wire [       4*`RDS_SYM_W-1:0] short_sym_i,
+    input  wire [                    3:0] short_bad_i,
     // stream request
-    output wire                            want_o,
+    output wire                           want_o,
     // verdict
-    output wire                            verdict_valid_o,
-    input  wire                            verdict_ready_i,
-    output wire                            verdict_filtered_o,
-    output wire                            verdict_incomplete_o,
-    output wire [`RDS_SCREEN_BOUND_W-1:0]  verdict_bound_o
+    output wire                           verdict_valid_o,
+    input  wire                           verdict_ready_i,
+    output wire                           verdict_filtered_o,
+    output wire                           verdict_incomplete_o,
+    output wire [`RDS_SCREEN_BOUND_W-1:0] verdict_bound_o
 );
 
   localparam integer SW = `RDS_SYM_W;
@@ -167,8 +167,9 @@ module rds_prefilter (
 
   // Two-entry queue of generated groups
   localparam integer ENTRY_W = GROUP_W + 4 * XW + POS_W + 4 + 8;
-  wire [ENTRY_W-1:0] gen_entry = {gen_group_reg, step_c[3], step_c[2], step_c[1], step_c[0], gen_need,
-                                  gen_col_valid, gen_skew};
+  wire [ENTRY_W-1:0] gen_entry = {
+    gen_group_reg, step_c[3], step_c[2], step_c[1], step_c[0], gen_need, gen_col_valid, gen_skew
+  };
   reg [ENTRY_W-1:0] entry_reg[0:1];
   reg [1:0] entry_count_reg;
   wire issue_last;
@@ -191,7 +192,7 @@ module rds_prefilter (
   end
 
   always @(posedge clk) begin
-    if (prep) begin
+    if (!rst_n || prep) begin
       gen_acc_reg <= {XW{1'b0}};
       gen_c_reg <= {XW{1'b0}};
       gen_group_reg <= {GROUP_W{1'b0}};
@@ -233,7 +234,7 @@ module rds_prefilter (
 
   integer b;
   always @(posedge clk) begin
-    if (prep) begin
+    if (!rst_n || prep) begin
       for (b = 0; b < 5; b = b + 1) begin
         base_reg[b] <= {XW{1'b0}};
       end
@@ -343,17 +344,17 @@ module rds_prefilter (
   );
 
   // Column positions of the group the walk reaches next
-  reg [POS_W-1:0] stop_col_reg[0:3];
+  reg [POS_W-1:0] stop_col_reg  [0:3];
   reg [POS_W-1:0] stop_ahead_reg[0:3];
   always @(posedge clk) begin
-    if (prep) begin
+    if (!rst_n || prep) begin
       for (t = 0; t < 4; t = t + 1) begin
-        stop_col_reg[t] <= 17'd1 + t[POS_W-1:0];
+        stop_col_reg[t]   <= 17'd1 + t[POS_W-1:0];
         stop_ahead_reg[t] <= 17'd16 + t[POS_W-1:0] + half_band;
       end
     end else if (runs_valid) begin
       for (t = 0; t < 4; t = t + 1) begin
-        stop_col_reg[t] <= stop_col_reg[t] + 17'd4;
+        stop_col_reg[t]   <= stop_col_reg[t] + 17'd4;
         stop_ahead_reg[t] <= stop_ahead_reg[t] + 17'd4;
       end
     end

@@ -8,19 +8,19 @@ module rds_prefilter_landing #(
     parameter integer LIMIT_W  = 16,
     parameter integer COUNT_W  = 17
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     clear_i,
-    input  wire [      LIMIT_W-1:0] limit_i,
-    input  wire                     step_i,
-    input  wire [GROUP*RUN_W-1:0]   run_i,
-    input  wire [        GROUP-1:0] bad_i,
-    input  wire [        GROUP-1:0] end_i,
-    output wire                     done_o,
-    output wire                     early_o,
-    output wire                     incomplete_o,
-    output wire [      COUNT_W-1:0] count_o,
-    output wire [     OFFSET_W-1:0] offset_o
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   clear_i,
+    input  wire [    LIMIT_W-1:0] limit_i,
+    input  wire                   step_i,
+    input  wire [GROUP*RUN_W-1:0] run_i,
+    input  wire [      GROUP-1:0] bad_i,
+    input  wire [      GROUP-1:0] end_i,
+    output wire                   done_o,
+    output wire                   early_o,
+    output wire                   incomplete_o,
+    output wire [    COUNT_W-1:0] count_o,
+    output wire [   OFFSET_W-1:0] offset_o
 );
 
   localparam integer SELECT_W = (GROUP > 1) ? $clog2(GROUP) : 1;

@@ -6,24 +6,24 @@ module rds_prefilter_rows #(
     parameter integer WINDOW = 259,
     parameter integer POS_W  = 17
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        clear_i,
-    input  wire                        enable_i,
-    input  wire [    `RDS_COORD_W-1:0] short_len_i,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear_i,
+    input  wire                         enable_i,
+    input  wire [     `RDS_COORD_W-1:0] short_len_i,
     // row stream
-    input  wire                        s_valid_i,
-    output wire                        s_ready_o,
-    input  wire [  4*`RDS_SYM_W-1:0]   s_sym_i,
-    input  wire [                 3:0] s_bad_i,
+    input  wire                         s_valid_i,
+    output wire                         s_ready_o,
+    input  wire [     4*`RDS_SYM_W-1:0] s_sym_i,
+    input  wire [                  3:0] s_bad_i,
     // window, entry x holds row top_o - x
-    input  wire [           POS_W-1:0] need_i,
-    output wire [           POS_W-1:0] top_o,
+    input  wire [            POS_W-1:0] need_i,
+    output wire [            POS_W-1:0] top_o,
     output wire [WINDOW*`RDS_SYM_W-1:0] win_sym_o,
-    output wire [          WINDOW-1:0] win_valid_o,
+    output wire [           WINDOW-1:0] win_valid_o,
     // first bad row
-    output wire                        bad_valid_o,
-    output wire [    `RDS_COORD_W-1:0] bad_row_o
+    output wire                         bad_valid_o,
+    output wire [     `RDS_COORD_W-1:0] bad_row_o
 );
 
   localparam integer SW = `RDS_SYM_W;
@@ -86,8 +86,8 @@ module rds_prefilter_rows #(
         for (k = 1; k <= 4; k = k + 1) begin
           if (shift == k[2:0]) begin
             if (w >= k) begin
-              sym   = win_sym_reg[(w>=k)?w-k:0];
-              valid = win_valid_reg[(w>=k)?w-k:0];
+              sym   = win_sym_reg[(w>=k)?w-k : 0];
+              valid = win_valid_reg[(w>=k)?w-k : 0];
             end else begin
               sym   = enter_sym[(k-1-w)&3];
               valid = enter_valid[(k-1-w)&3];
@@ -138,8 +138,8 @@ module rds_prefilter_rows #(
       queue_valid_next[q] = 1'b0;
       for (k = 0; k <= 4; k = k + 1) begin
         if (shift == k[2:0] && q + k < QUEUE) begin
-          queue_sym_next[q]   = queue_sym_reg[(q+k<QUEUE)?q+k:0];
-          queue_valid_next[q] = queue_valid_reg[(q+k<QUEUE)?q+k:0];
+          queue_sym_next[q]   = queue_sym_reg[(q+k<QUEUE)?q+k : 0];
+          queue_valid_next[q] = queue_valid_reg[(q+k<QUEUE)?q+k : 0];
         end
       end
       for (k = 0; k < 4; k = k + 1) begin
@@ -205,6 +205,6 @@ module rds_prefilter_rows #(
   endgenerate
   assign win_valid_o = win_valid_reg;
   assign bad_valid_o = bad_valid_reg;
-  assign bad_row_o = bad_row_reg;
+  assign bad_row_o   = bad_row_reg;
 
 endmodule

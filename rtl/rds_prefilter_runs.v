@@ -16,19 +16,19 @@ module rds_prefilter_runs #(
     input  wire                         first_i,
     input  wire                         last_i,
     input  wire                         final_i,
-    input  wire [  4*`RDS_SYM_W-1:0]    col_sym_i,
+    input  wire [     4*`RDS_SYM_W-1:0] col_sym_i,
     input  wire [                  3:0] col_valid_i,
     // per column: window shift, lane shift into the oldest group, c(j)
     input  wire [                  7:0] skew_i,
     input  wire [                 19:0] lift_i,
     input  wire [                  2:0] realign_i,
-    input  wire [4*`RDS_COORD_W-1:0]    col_c_i,
+    input  wire [   4*`RDS_COORD_W-1:0] col_c_i,
     input  wire [WINDOW*`RDS_SYM_W-1:0] win_sym_i,
     input  wire [           WINDOW-1:0] win_valid_i,
     // leading ones of the oldest group, one thermometer per column
     output wire                         runs_valid_o,
     output wire [                 63:0] runs_o,
-    output wire [4*`RDS_COORD_W-1:0]    run_c_o
+    output wire [   4*`RDS_COORD_W-1:0] run_c_o
 );
 
   localparam integer SW = `RDS_SYM_W;
@@ -115,9 +115,9 @@ module rds_prefilter_runs #(
       a_valid_reg <= issue_i;
     end
     a_first_reg <= first_i;
-    a_last_reg <= last_i;
+    a_last_reg  <= last_i;
     a_final_reg <= final_i;
-    a_pass_reg <= pass_i;
+    a_pass_reg  <= pass_i;
     for (t = 0; t < 4; t = t + 1) begin
       a_match_reg[t] <= match[t];
     end

@@ -13,12 +13,12 @@ module rds_prefilter_chk (
     input logic                           abort_i,
     input logic                           long_valid_i,
     input logic                           long_ready_o,
-    input logic [     4*`RDS_SYM_W-1:0]   long_sym_i,
-    input logic [                  3:0]   long_bad_i,
+    input logic [       4*`RDS_SYM_W-1:0] long_sym_i,
+    input logic [                    3:0] long_bad_i,
     input logic                           short_valid_i,
     input logic                           short_ready_o,
-    input logic [     4*`RDS_SYM_W-1:0]   short_sym_i,
-    input logic [                  3:0]   short_bad_i,
+    input logic [       4*`RDS_SYM_W-1:0] short_sym_i,
+    input logic [                    3:0] short_bad_i,
     input logic                           want_o,
     input logic                           verdict_valid_o,
     input logic                           verdict_ready_i,
@@ -27,14 +27,14 @@ module rds_prefilter_chk (
     input logic [`RDS_SCREEN_BOUND_W-1:0] verdict_bound_o,
     // landing walk
     input logic                           step_reg,
-    input logic [                 19:0]   step_run_reg,
-    input logic [                  3:0]   step_bad_reg,
-    input logic [                  3:0]   step_end_reg,
+    input logic [                   19:0] step_run_reg,
+    input logic [                    3:0] step_bad_reg,
+    input logic [                    3:0] step_end_reg,
     input logic                           land_done,
     input logic                           land_early,
     input logic                           land_incomplete,
     input logic [`RDS_SCREEN_BOUND_W-1:0] land_count,
-    input logic [                  4:0]   land_offset
+    input logic [                    4:0] land_offset
 );
 
   localparam int GROUP = 4;
@@ -86,14 +86,21 @@ module rds_prefilter_chk (
 
   a_start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && start_valid_i && !start_ready_o && !abort_i |=> abort_i || start_valid_i && $stable(start_long_len_i) &&
-      $stable(start_short_len_i) && $stable(start_limit_i))
+      rst_n && start_valid_i && !start_ready_o && !abort_i |=> abort_i || start_valid_i && $stable(
+      start_long_len_i
+  ) && $stable(
+      start_short_len_i
+  ) && $stable(
+      start_limit_i
+  ))
   else $error("rds_prefilter: start withdrawn or changed before it was taken");
 
   a_long_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && long_valid_i && !long_ready_o && want_o && !abort_i |=>
-      !want_o || abort_i || (long_valid_i && $stable(long_bad_i)))
+      !want_o || abort_i || (long_valid_i && $stable(
+      long_bad_i
+  )))
   else $error("rds_prefilter: column transfer withdrawn before it was taken");
 
   a_short_held :
@@ -105,7 +112,13 @@ module rds_prefilter_chk (
   a_verdict_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && verdict_valid_o && !verdict_ready_i && !abort_i |=> abort_i || verdict_valid_o &&
-      $stable(verdict_filtered_o) && $stable(verdict_incomplete_o) && $stable(verdict_bound_o))
+      $stable(
+      verdict_filtered_o
+  ) && $stable(
+      verdict_incomplete_o
+  ) && $stable(
+      verdict_bound_o
+  ))
   else $error("rds_prefilter: verdict withdrawn or changed before it was taken");
 
   a_verdict_of_job :
@@ -142,9 +155,13 @@ module rds_prefilter_chk (
   else $error("rds_prefilter: landing point %0d outside 1 to Ls + 16", point_now);
 
   a_point_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && active_reg && $past(active_reg) && !$past(start_take) && steps_reg != '0 |->
-      point_now >= $past(point_now))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && active_reg && $past(
+      active_reg
+  ) && !$past(
+      start_take
+  ) && steps_reg != '0 |-> point_now >= $past(
+      point_now
+  ))
   else $error("rds_prefilter: landing point moved back to %0d", point_now);
 
   // Walk the group stop by stop
@@ -156,8 +173,9 @@ module rds_prefilter_chk (
     logic          incomplete;
   } walk_t;
 
-  function automatic walk_t walk_group(logic [4:0] offset, logic [BW-1:0] count, logic [BW-1:0] limit_plus,
-                                       logic [19:0] runs, logic [3:0] bad, logic [3:0] ends);
+  function automatic walk_t walk_group(logic [4:0] offset, logic [BW-1:0] count,
+                                       logic [BW-1:0] limit_plus, logic [19:0] runs,
+                                       logic [3:0] bad, logic [3:0] ends);
     walk_t w;
     logic [4:0] run;
     w = '0;
@@ -186,14 +204,24 @@ module rds_prefilter_chk (
   endfunction
 
   walk_t expect_walk;
-  always_comb expect_walk = walk_group(land_offset, land_count, limit_plus_reg, step_run_reg, step_bad_reg, step_end_reg);
+  always_comb
+    expect_walk = walk_group(land_offset, land_count, limit_plus_reg, step_run_reg, step_bad_reg,
+                             step_end_reg);
 
   a_landing_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && active_reg && step_reg && !land_done |=>
-      land_offset == $past(expect_walk.offset) && land_count == $past(expect_walk.count) &&
-      land_done == $past(expect_walk.done) && land_early == $past(expect_walk.early) &&
-      land_incomplete == $past(expect_walk.incomplete))
+      land_offset == $past(
+      expect_walk.offset
+  ) && land_count == $past(
+      expect_walk.count
+  ) && land_done == $past(
+      expect_walk.done
+  ) && land_early == $past(
+      expect_walk.early
+  ) && land_incomplete == $past(
+      expect_walk.incomplete
+  ))
   else $error("rds_prefilter: group step differs from the stop-by-stop walk");
 
   // Outcomes and corners
@@ -260,8 +288,8 @@ module rds_prefilter_runs_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        a_valid_reg,
-    input logic [1:0]  a_pass_reg,
-    input logic [3:0]  edge_open,
+    input logic [ 1:0] a_pass_reg,
+    input logic [ 3:0] edge_open,
     input logic [19:0] a_lift_reg
 );
 

@@ -1,11 +1,11 @@
 // Prefilter landing proof
 
 module rds_prefilter_landing_prop (
-    input logic                   clk,
-    input logic [4*3-1:0]         run_i,
-    input logic [            3:0] bad_i,
-    input logic [            3:0] ends_i,
-    input logic [            3:0] limit_i
+    input logic           clk,
+    input logic [4*3-1:0] run_i,
+    input logic [    3:0] bad_i,
+    input logic [    3:0] ends_i,
+    input logic [    3:0] limit_i
 );
 
   localparam int CAP = 4;
@@ -29,9 +29,9 @@ module rds_prefilter_landing_prop (
   logic [LIMIT_W-1:0] limit_reg;
   always_ff @(posedge clk) begin
     if (phase == 3'd0) begin
-      run_reg <= run_i;
-      bad_reg <= bad_i;
-      ends_reg <= ends_i;
+      run_reg   <= run_i;
+      bad_reg   <= bad_i;
+      ends_reg  <= ends_i;
       limit_reg <= limit_i;
     end
   end
@@ -100,7 +100,7 @@ module rds_prefilter_landing_prop (
       if (ref_done) begin
         ref_finished <= 1'b1;
       end else if (ref_offset >= OFFSET_W'(GROUP)) begin
-        ref_offset <= ref_offset - OFFSET_W'(GROUP);
+        ref_offset   <= ref_offset - OFFSET_W'(GROUP);
         ref_finished <= 1'b1;
       end else if (bad[ref_offset[1:0]]) begin
         ref_done <= 1'b1;
@@ -111,7 +111,7 @@ module rds_prefilter_landing_prop (
         ref_offset <= ref_offset + OFFSET_W'(CAP);
       end else begin
         ref_offset <= ref_offset + OFFSET_W'(ref_run) + 1'b1;
-        ref_count <= ref_count + 1'b1;
+        ref_count  <= ref_count + 1'b1;
         if (ref_count + 1'b1 > COUNT_W'(limit)) begin
           ref_done  <= 1'b1;
           ref_early <= 1'b1;
