@@ -141,6 +141,8 @@ module tb_prefilter;
   int job_count = 150;
   int width_setting = 64;
   int gap_pct = 20;
+  int column_gap_pct = NONE;
+  int row_gap_pct = NONE;
   int ready_pct = 60;
   int abort_pct = 5;
   int shown_pct = 0;
@@ -472,11 +474,34 @@ module tb_prefilter;
       end
     end
 
-    // Longest DNA job, whose length encodes as 16'h8000
-    job = new_job("longest", SCREEN_MAX, SCREEN_MAX - 700, 64, 0, 65535);
+    // Every first bad column and row of one related pair
+    base = new_job("bad_sweep", 200, 180, 64, 0, 65535);
+    base.cols = random_symbols(200, 0);
+    base.rows = related_copy(base.cols, 0, 20, 180);
+    base.short_len = base.rows.size();
+    for (int w = 64; w <= 256; w *= 2)
+      for (int k = 0; k < base.long_len + base.short_len; k += w == 64 ? 1 : 3) begin
+        job = new_job($sformatf("bad_sweep_w%0d_%s%0d", w, k < base.long_len ? "column" : "row",
+                                k < base.long_len ? k : k - base.long_len), base.long_len,
+                      base.short_len, w, 0, 65535);
+        job.cols = base.cols;
+        job.rows = base.rows;
+        if (k < base.long_len) job.col_bad = k;
+        else job.row_bad = k - base.long_len;
+        plan.push_back(job);
+      end
+
+    // Longest DNA jobs, whose length encodes as 16'h8000, and a single row under them
+    for (int w = 64; w <= 256; w *= 2) begin
+      job = new_job($sformatf("longest_w%0d", w), SCREEN_MAX, SCREEN_MAX - 700, w, 0, 65535);
+      job.cols = random_symbols(SCREEN_MAX, 0);
+      job.rows = related_copy(job.cols, 0, 5, SCREEN_MAX - 700);
+      job.short_len = job.rows.size();
+      plan.push_back(job);
+    end
+    job = new_job("longest_one_row", SCREEN_MAX, 1, 64, 0, 65535);
     job.cols = random_symbols(SCREEN_MAX, 0);
-    job.rows = related_copy(job.cols, 0, 5, SCREEN_MAX - 700);
-    job.short_len = job.rows.size();
+    job.rows[0] = 0;
     plan.push_back(job);
     foreach (plan[k]) model_job(plan[k]);
   endfunction
@@ -709,8 +734,10 @@ module tb_prefilter;
     bit valid_now = columns ? long_valid : short_valid;
     int taken = columns ? long_taken : short_taken;
     int total = columns ? long_total : short_total;
+    int gap = columns ? (column_gap_pct == NONE ? gap_pct : column_gap_pct) :
+                        (row_gap_pct == NONE ? gap_pct : row_gap_pct);
     if (valid_now && !fired) return;
-    if (taken >= total || timing.below(100) < gap_pct) begin
+    if (taken >= total || timing.below(100) < gap) begin
       if (columns) long_valid <= 1'b0;
       else short_valid <= 1'b0;
       return;
@@ -748,6 +775,8 @@ module tb_prefilter;
     void'($value$plusargs("jobs=%d", job_count));
     void'($value$plusargs("width=%d", width_setting));
     void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("column_gap=%d", column_gap_pct));
+    void'($value$plusargs("row_gap=%d", row_gap_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("abort=%d", abort_pct));
     void'($value$plusargs("max_errors=%d", max_errors));
