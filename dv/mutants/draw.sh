@@ -9,16 +9,18 @@ random_source=$here/random_source.bin
 unit=""
 test_name="-"
 class=""
+since=""
 
 while [[ $# -gt 2 ]]; do
   case $1 in
     --unit) unit=$2; shift 2 ;;
     --test) test_name=$2; shift 2 ;;
     --class) class=$2; shift 2 ;;
+    --changed-since) since=$2; shift 2 ;;
     *) echo "draw: unknown option $1" >&2; exit 2 ;;
   esac
 done
-[[ $# -eq 2 ]] || { echo "usage: draw.sh [--unit NAME] [--test NAME] [--class control|datapath] UNIT-FILES N" >&2; exit 2; }
+[[ $# -eq 2 ]] || { echo "usage: draw.sh [--unit NAME] [--test NAME] [--class control|datapath] [--changed-since REV] UNIT-FILES N" >&2; exit 2; }
 unit_files=$1
 count=$2
 cd "$root"
@@ -41,6 +43,17 @@ fi
 candidates=$(mktemp)
 trap 'rm -f "$candidates" "$candidates".*' EXIT
 awk -f "$here/operators.awk" -v mode=scan "${files[@]}" > "$candidates"
+
+# Keep only lines added or changed since REV, when asked
+if [[ -n $since ]]; then
+  git diff -U0 "$since" -- "${files[@]}" | awk '
+    /^\+\+\+ / { file = substr($2, 3) }
+    /^@@ / { split($3, span, ","); first = substr(span[1], 2) + 0; count = (span[2] == "") ? 1 : span[2] + 0
+             for (n = first; n < first + count; n++) print file "\t" n }' > "$candidates.changed"
+  awk -F '\t' 'NR == FNR { changed[$1 FS $2] = 1; next } ($1 FS $2) in changed' \
+    "$candidates.changed" "$candidates" > "$candidates.kept"
+  mv "$candidates.kept" "$candidates"
+fi
 
 # Leave out lines that the table already holds
 awk -F '\t' 'NR == FNR { if ($1 !~ /^#/) taken[$2 FS $3] = 1; next } !(($1 FS $2) in taken)' \
