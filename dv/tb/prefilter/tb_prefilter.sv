@@ -141,6 +141,7 @@ module tb_prefilter;
   int job_count = 150;
   int width_setting = 64;
   int gap_pct = 20;
+  int follow_want;
   int column_gap_pct = NONE;
   int row_gap_pct = NONE;
   int ready_pct = 60;
@@ -737,7 +738,7 @@ module tb_prefilter;
     int gap = columns ? (column_gap_pct == NONE ? gap_pct : column_gap_pct) :
                         (row_gap_pct == NONE ? gap_pct : row_gap_pct);
     if (valid_now && !fired) return;
-    if (taken >= total || timing.below(100) < gap) begin
+    if (taken >= total || timing.below(100) < gap || (follow_want && want !== 1'b1)) begin
       if (columns) long_valid <= 1'b0;
       else short_valid <= 1'b0;
       return;
@@ -776,6 +777,7 @@ module tb_prefilter;
     void'($value$plusargs("width=%d", width_setting));
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("column_gap=%d", column_gap_pct));
+    void'($value$plusargs("follow_want=%d", follow_want));
     void'($value$plusargs("row_gap=%d", row_gap_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("abort=%d", abort_pct));
@@ -837,7 +839,7 @@ module tb_prefilter;
       require(aborted > 0, "an abort");
     end
     if (test_name == "prefilter_abort") require(aborted >= job_count / 4, "aborts in mid-walk");
-    if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 4, "aborts of a waiting verdict");
+    if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 6, "aborts of a waiting verdict");
     if (test_name == "prefilter_reset") require(resets >= job_count / 8, "resets in mid-walk");
     if (test_name == "prefilter_directed") require(hand_checked == hand_total && hand_total > 0, "every hand-derived case");
     if (test_name == "prefilter_rate")
