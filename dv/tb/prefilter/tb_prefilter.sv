@@ -192,6 +192,7 @@ module tb_prefilter;
   int passed_incomplete;
   int hand_checked;
   int hand_total;
+  int wide_from;
   int worst_at_once;
   real rate_seen[3];
   bit rate_done[3];
@@ -460,11 +461,11 @@ module tb_prefilter;
     foreach (job.rows[k]) job.rows[k] = k;
     expect_hand(job, 0, 0, 0);
     plan.push_back(job);
-    hand_total = plan.size();
+    wide_from = plan.size();
 
     // The same cases at the wider bands, checked against the model only
     for (int w = 128; w <= 256; w *= 2) begin
-      for (int k = 0; k < hand_total; k++) begin
+      for (int k = 0; k < wide_from; k++) begin
         job = new_job($sformatf("%s_w%0d", plan[k].name, w), plan[k].long_len,
                       plan[k].short_len, w, plan[k].alphabet, plan[k].limit);
         job.cols = plan[k].cols;
@@ -504,7 +505,24 @@ module tb_prefilter;
     job.cols = random_symbols(SCREEN_MAX, 0);
     job.rows[0] = 0;
     plan.push_back(job);
-    foreach (plan[k]) model_job(plan[k]);
+
+    // The largest length difference, filtered at once
+    job = new_job("widest_at_once", SCREEN_MAX, 1, 256, 0, 0);
+    job.cols = random_symbols(SCREEN_MAX, 0);
+    job.rows[0] = 0;
+    expect_hand(job, 1, 0, SCREEN_MAX - 1);
+    plan.push_back(job);
+
+    // Identical protein sequences of the longest length, every stop at the cap
+    job = new_job("longest_identical_protein", PROTEIN_MAX, PROTEIN_MAX, 128, 1, 0);
+    job.cols = random_symbols(PROTEIN_MAX, 1);
+    job.rows = job.cols;
+    expect_hand(job, 0, 0, 0);
+    plan.push_back(job);
+    foreach (plan[k]) begin
+      model_job(plan[k]);
+      if (plan[k].hand_known) hand_total++;
+    end
   endfunction
 
   // Long related DNA job per width, streams that never stall
