@@ -329,7 +329,7 @@ const char *rds_run_error(void)
     return run_message;
 }
 
-/* First aligned residue, from 1, that is outside its window or reads back an error */
+/* Find the first aligned residue, from 1, outside its window or in a failing beat */
 static int first_bad(const rds_memory *memory, const sequence_view *view, int alphabet)
 {
     int k;
@@ -344,7 +344,7 @@ static int first_bad(const rds_memory *memory, const sequence_view *view, int al
     return 0;
 }
 
-/* Screen a global job; the longer sequence gives the columns, the target on a tie */
+/* Screen a global job with the longer sequence on the columns, the target on a tie */
 static int screen_job(const rds_memory *memory, const uint8_t *desc, const uint8_t *query,
                       const uint8_t *target, const sequence_view *query_view,
                       const sequence_view *target_view, rds_outcome *outcome)
@@ -367,7 +367,7 @@ static int screen_job(const rds_memory *memory, const uint8_t *desc, const uint8
     params.col_bad = 0;
     params.row_bad = 0;
 
-    /* Bad residues only matter when the walk runs */
+    /* Look for bad residues only when the walk runs */
     if (params.long_len - params.short_len <= params.limit) {
         int query_bad = first_bad(memory, query_view, alphabet);
         int target_bad = first_bad(memory, target_view, alphabet);
@@ -387,7 +387,7 @@ static int screen_job(const rds_memory *memory, const uint8_t *desc, const uint8
     return 0;
 }
 
-/* Screening facts go into every record of a screened job */
+/* Add the screening bits and BOUND to any record of a screened job */
 static void mark_screened(uint8_t *cpl, const rds_outcome *outcome)
 {
     uint64_t status = get_le(cpl, CPL_STATUS, 2);
@@ -696,7 +696,7 @@ uint32_t rds_stat_cells(const uint8_t *completion, int fate)
     return (uint32_t)get_le(completion, CPL_CELLS, 4);
 }
 
-/* STAT_SCREENED and STAT_FILTERED count visible records, as STAT_JOBS does */
+/* Count visible records for STAT_SCREENED and STAT_FILTERED, as for STAT_JOBS */
 uint32_t rds_stat_screened(const uint8_t *completion, int fate)
 {
     if (fate != RDS_FATE_WRITTEN)

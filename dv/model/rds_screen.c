@@ -22,7 +22,7 @@ static void *must(void *pointer)
     return pointer;
 }
 
-/* Corner line c(j) for j = 0..Ls, by accumulation as the hardware does it */
+/* Accumulate the corner line c(j) for j = 0..Ls, never dividing */
 static int *corner_line(int long_len, int short_len)
 {
     int *c = (int *)must(malloc(((size_t)long_len + 1) * sizeof(int)));
@@ -47,7 +47,7 @@ static int symbol_mask(int alphabet)
     return alphabet == RDS_ALPHA_DNA2 ? 3 : 31;
 }
 
-/* Cell (j, k) is open when row j - k is in the matrix and the band, and the residues match */
+/* Test whether cell (j, k) is open */
 static int cell_open(const rds_screen_params *params, const int *c, int j, int k)
 {
     int half = params->width / 2;
@@ -61,7 +61,7 @@ static int cell_open(const rds_screen_params *params, const int *c, int j, int k
     return (params->cols[j - 1] & mask) == (params->rows[i - 1] & mask);
 }
 
-/* R(j), the longest capped run of open cells starting in column j */
+/* Find R(j), the longest capped run starting in column j */
 static int longest_run(const rds_screen_params *params, const int *c, int j)
 {
     int half = params->width / 2;
@@ -96,7 +96,7 @@ int rds_screen_band_dp(const rds_screen_params *params)
     int i;
     int j;
 
-    /* Column 0 holds only deletions of row residues */
+    /* Start column 0 with deletions of the row residues */
     for (i = 0; i <= short_len; i++)
         before[i] = i;
 
@@ -164,7 +164,7 @@ int rds_screen_run(const rds_screen_params *params, int check_dp, rds_screen_res
         return -1;
     }
 
-    /* Length difference alone exceeds the limit */
+    /* Filter at once on the length difference */
     if (diff > params->limit) {
         result->filtered = 1;
         result->at_once = 1;
@@ -177,11 +177,11 @@ int rds_screen_run(const rds_screen_params *params, int check_dp, rds_screen_res
             int last_row;
             int run;
 
-            /* Walk off the end */
+            /* End past the last column */
             if (p > long_len)
                 break;
 
-            /* A residue this stop needs is bad */
+            /* End incomplete on a bad residue this stop needs */
             top = last_col - c[last_col] + half;
             last_row = top < short_len ? top : short_len;
             if ((params->col_bad >= 1 && params->col_bad <= last_col) ||
@@ -190,7 +190,7 @@ int rds_screen_run(const rds_screen_params *params, int check_dp, rds_screen_res
                 break;
             }
 
-            /* Run reaches past the last column */
+            /* End when the run reaches past the last column */
             result->stops++;
             run = longest_run(params, c, p);
             if (p + run > long_len)
@@ -218,7 +218,7 @@ int rds_screen_run(const rds_screen_params *params, int check_dp, rds_screen_res
         }
     }
 
-    /* The bound must never exceed the band-confined edit count */
+    /* Check the bound against the band-confined edit count */
     if (check_dp) {
         result->band_dp = rds_screen_band_dp(params);
         if ((long)result->bound > (long)result->band_dp) {
