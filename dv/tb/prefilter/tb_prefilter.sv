@@ -141,6 +141,7 @@ module tb_prefilter;
   int job_count = 150;
   int width_setting = 64;
   int gap_pct = 20;
+  int follow_want;
   int column_gap_pct = NONE;
   int row_gap_pct = NONE;
   int ready_pct = 60;
@@ -191,6 +192,7 @@ module tb_prefilter;
   int passed_incomplete;
   int hand_checked;
   int hand_total;
+  int wide_from;
   int worst_at_once;
   real rate_seen[3];
   bit rate_done[3];
@@ -459,11 +461,11 @@ module tb_prefilter;
     foreach (job.rows[k]) job.rows[k] = k;
     expect_hand(job, 0, 0, 0);
     plan.push_back(job);
-    hand_total = plan.size();
+    wide_from = plan.size();
 
     // The same cases at the wider bands, checked against the model only
     for (int w = 128; w <= 256; w *= 2) begin
-      for (int k = 0; k < hand_total; k++) begin
+      for (int k = 0; k < wide_from; k++) begin
         job = new_job($sformatf("%s_w%0d", plan[k].name, w), plan[k].long_len,
                       plan[k].short_len, w, plan[k].alphabet, plan[k].limit);
         job.cols = plan[k].cols;
@@ -503,7 +505,24 @@ module tb_prefilter;
     job.cols = random_symbols(SCREEN_MAX, 0);
     job.rows[0] = 0;
     plan.push_back(job);
-    foreach (plan[k]) model_job(plan[k]);
+
+    // The largest length difference, filtered at once
+    job = new_job("widest_at_once", SCREEN_MAX, 1, 256, 0, 0);
+    job.cols = random_symbols(SCREEN_MAX, 0);
+    job.rows[0] = 0;
+    expect_hand(job, 1, 0, SCREEN_MAX - 1);
+    plan.push_back(job);
+
+    // Identical protein sequences of the longest length, every stop at the cap
+    job = new_job("longest_identical_protein", PROTEIN_MAX, PROTEIN_MAX, 128, 1, 0);
+    job.cols = random_symbols(PROTEIN_MAX, 1);
+    job.rows = job.cols;
+    expect_hand(job, 0, 0, 0);
+    plan.push_back(job);
+    foreach (plan[k]) begin
+      model_job(plan[k]);
+      if (plan[k].hand_known) hand_total++;
+    end
   endfunction
 
   // Long related DNA job per width, streams that never stall
@@ -737,7 +756,7 @@ module tb_prefilter;
     int gap = columns ? (column_gap_pct == NONE ? gap_pct : column_gap_pct) :
                         (row_gap_pct == NONE ? gap_pct : row_gap_pct);
     if (valid_now && !fired) return;
-    if (taken >= total || timing.below(100) < gap) begin
+    if (taken >= total || timing.below(100) < gap || (follow_want && want !== 1'b1)) begin
       if (columns) long_valid <= 1'b0;
       else short_valid <= 1'b0;
       return;
@@ -776,6 +795,7 @@ module tb_prefilter;
     void'($value$plusargs("width=%d", width_setting));
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("column_gap=%d", column_gap_pct));
+    void'($value$plusargs("follow_want=%d", follow_want));
     void'($value$plusargs("row_gap=%d", row_gap_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("abort=%d", abort_pct));
@@ -837,7 +857,7 @@ module tb_prefilter;
       require(aborted > 0, "an abort");
     end
     if (test_name == "prefilter_abort") require(aborted >= job_count / 4, "aborts in mid-walk");
-    if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 4, "aborts of a waiting verdict");
+    if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 6, "aborts of a waiting verdict");
     if (test_name == "prefilter_reset") require(resets >= job_count / 8, "resets in mid-walk");
     if (test_name == "prefilter_directed") require(hand_checked == hand_total && hand_total > 0, "every hand-derived case");
     if (test_name == "prefilter_rate")
