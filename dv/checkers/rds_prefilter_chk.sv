@@ -79,8 +79,15 @@ module rds_prefilter_chk (
 
   // Properties also take the sampled rst_n, because disable iff reads the live
   // reset, which is high again at the edge that ends a reset.
+  // Registers are unknown until the first clock edge in reset
+  logic reset_seen_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen_reg <= 1'b1;
+  end
+
   a_no_transfer_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_seen_reg |->
       !start_take && !(long_valid_i && long_ready_o) && !(short_valid_i && short_ready_o) && !verdict_take)
   else $error("rds_prefilter: transfer during reset");
 
