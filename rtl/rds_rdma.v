@@ -3,8 +3,13 @@
 `include "rds_defs.vh"
 
 module rds_rdma #(
-    parameter REQUESTERS = 9,
-    parameter LEN_W      = 16
+    parameter REQUESTERS   = 9,
+    parameter LEN_W        = 16,
+    parameter SCREEN_FIRST = 0,
+    parameter SCREENERS    = 0,
+    parameter SCREEN_READS = 6,
+    parameter SCREEN_RATE  = 6,
+    parameter SCREEN_DEPTH = 256
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,6 +56,19 @@ module rds_rdma #(
   localparam [BEAT_W-1:0] MAX_BEATS = `RDS_AXI_MAX_BEATS;
   localparam [SPLIT_W-1:0] PAGE_BEATS = 9'd256;
 
+  // Screening meter
+  // The contexts are padded to every value of a screener index, and the
+  // spare ones are never loaded.
+  localparam HAS_SCREEN = (SCREENERS > 0);
+  localparam SCREEN_W = 2;
+  localparam SCREEN_SLOTS = 1 << SCREEN_W;
+  localparam integer SCREEN_BASE = HAS_SCREEN ? SCREEN_FIRST : 0;
+  localparam [REQ_W-1:0] SCREEN_REQ = SCREEN_BASE[REQ_W-1:0];
+  localparam TOKEN_W = 10;
+  localparam [TOKEN_W-1:0] TOKEN_RATE = SCREEN_RATE;
+  localparam [TOKEN_W-1:0] TOKEN_DEPTH = SCREEN_DEPTH;
+  localparam [ID_W:0] SCREEN_LIMIT = SCREEN_READS;
+
   integer r;
   integer k;
 
@@ -75,6 +93,39 @@ module rds_rdma #(
   reg [`RDS_AXI_ADDR_W-1:0] araddr_next;
   reg [3:0] arlen_reg;
   reg [3:0] arlen_next;
+
+  // Screening contexts, one a screener, and the next burst picked among them
+  reg [SCREEN_SLOTS-1:0] sc_valid_reg;
+  reg [SCREEN_SLOTS-1:0] sc_valid_next;
+  reg [SCREEN_SLOTS*`RDS_AXI_ADDR_W-1:0] sc_addr_reg;
+  reg [SCREEN_SLOTS*`RDS_AXI_ADDR_W-1:0] sc_addr_next;
+  reg [SCREEN_SLOTS*SPLIT_W-1:0] sc_beats_reg;
+  reg [SCREEN_SLOTS*SPLIT_W-1:0] sc_beats_next;
+  reg [SCREEN_W-1:0] sc_last_reg;
+  reg [SCREEN_W-1:0] sc_last_next;
+  reg sel_valid_reg;
+  reg sel_valid_next;
+  reg [SCREEN_W-1:0] sel_screen_reg;
+  reg [SCREEN_W-1:0] sel_screen_next;
+  reg [BEAT_W-1:0] sel_burst_reg;
+  reg [BEAT_W-1:0] sel_burst_next;
+  reg sel_final_reg;
+  reg sel_final_next;
+  reg [`RDS_AXI_ADDR_W-1:0] sel_addr_reg;
+  reg [`RDS_AXI_ADDR_W-1:0] sel_addr_next;
+
+  // Token bucket in bytes, screening reads holding an ID, and the turn
+  // between the two splitters
+  reg [TOKEN_W-1:0] tokens_reg;
+  reg [TOKEN_W-1:0] tokens_next;
+  reg [ID_W:0] sc_reads_reg;
+  reg [ID_W:0] sc_reads_next;
+  reg [IDS-1:0] sc_id_reg;
+  reg [IDS-1:0] sc_id_next;
+  reg ar_screen_reg;
+  reg ar_screen_next;
+  reg screen_turn_reg;
+  reg screen_turn_next;
 
   // Reads in flight, one entry an ID
   reg [IDS-1:0] busy_reg;
@@ -158,6 +209,27 @@ module rds_rdma #(
   reg [BEAT_W-1:0] beat_count;
   reg [BEAT_W-1:0] beat_drained;
   reg [ID_W-1:0] tail_id;
+  reg sc_found;
+  reg [SCREEN_W-1:0] sc_pick;
+  reg [SCREEN_W-1:0] sc_index;
+  reg [`RDS_AXI_ADDR_W-1:0] sc_addr;
+  reg [SPLIT_W-1:0] sc_beats;
+  reg [SPLIT_W-1:0] sc_to_page;
+  reg [SPLIT_W-1:0] sc_burst;
+  reg main_ready;
+  reg screen_ready;
+  reg issue_main;
+  reg issue_screen;
+  reg [REQ_W-1:0] issue_req;
+  reg [TOKEN_W-1:0] token_sum;
+
+  // Screening requester of an index
+  function is_screen;
+    input integer index;
+    begin
+      is_screen = HAS_SCREEN && (index >= SCREEN_FIRST) && (index < SCREEN_FIRST + SCREENERS);
+    end
+  endfunction
 
   // Pad the order state to every value of a requester index
   // Reads by a registered index then stay inside the vector, and the spare
@@ -201,6 +273,14 @@ module rds_rdma #(
     out_err_next = out_err_reg;
     out_last_next = out_last_reg;
     out_data_next = out_data_reg;
+    sc_valid_next = sc_valid_reg;
+    sc_addr_next = sc_addr_reg;
+    sc_beats_next = sc_beats_reg;
+    sc_last_next = sc_last_reg;
+    sc_reads_next = sc_reads_reg;
+    sc_id_next = sc_id_reg;
+    ar_screen_next = ar_screen_reg;
+    screen_turn_next = screen_turn_reg;
     rob_we = 1'b0;
     rob_waddr = {ROB_ADDR_W{1'b0}};
     rob_wdata = {ROB_W{1'b0}};
@@ -217,17 +297,24 @@ module rds_rdma #(
     drain_done = 1'b0;
     drain_id = {ID_W{1'b0}};
     drain_beat = {BEAT_W{1'b0}};
+    sc_found = 1'b0;
+    sc_pick = {SCREEN_W{1'b0}};
+    sc_index = {SCREEN_W{1'b0}};
+    sc_addr = {`RDS_AXI_ADDR_W{1'b0}};
+    sc_beats = {SPLIT_W{1'b0}};
+    issue_req = split_req_reg;
 
     // Take a new request, round-robin after the last one taken
+    // Screening requests go to their own contexts instead.
     if (!split_busy_reg) begin
       for (r = 0; r < REQUESTERS; r = r + 1) begin
-        if (!req_found && req_valid_i[r] && r > req_last_reg) begin
+        if (!req_found && req_valid_i[r] && !is_screen(r) && r > req_last_reg) begin
           req_found = 1'b1;
           req_pick  = r[REQ_W-1:0];
         end
       end
       for (r = 0; r < REQUESTERS; r = r + 1) begin
-        if (!req_found && req_valid_i[r]) begin
+        if (!req_found && req_valid_i[r] && !is_screen(r)) begin
           req_found = 1'b1;
           req_pick  = r[REQ_W-1:0];
         end
@@ -241,6 +328,48 @@ module rds_rdma #(
         split_beats_next = req_len_i[req_pick*LEN_W+4+:SPLIT_W];
       end
     end
+
+    // Load each empty screening context from its requester
+    for (r = 0; r < SCREENERS; r = r + 1) begin
+      if (!sc_valid_reg[r] && req_valid_i[SCREEN_BASE+r]) begin
+        req_grant[SCREEN_BASE+r] = 1'b1;
+        sc_valid_next[r] = 1'b1;
+        sc_addr_next[r*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W] =
+            req_addr_i[(SCREEN_BASE+r)*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W];
+        sc_beats_next[r*SPLIT_W+:SPLIT_W] = req_len_i[(SCREEN_BASE+r)*LEN_W+4+:SPLIT_W];
+      end
+    end
+
+    // Pick the next screening burst, round-robin after the last one issued
+    // The pick is registered. It can go stale only through an issue, and no
+    // burst issues in the cycle after another.
+    for (r = 0; r < SCREEN_SLOTS; r = r + 1) begin
+      if (!sc_found && sc_valid_reg[r] && r > sc_last_reg) begin
+        sc_found = 1'b1;
+        sc_pick  = r[SCREEN_W-1:0];
+      end
+    end
+    for (r = 0; r < SCREEN_SLOTS; r = r + 1) begin
+      if (!sc_found && sc_valid_reg[r]) begin
+        sc_found = 1'b1;
+        sc_pick  = r[SCREEN_W-1:0];
+      end
+    end
+    sc_addr = sc_addr_reg[sc_pick*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W];
+    sc_beats = sc_beats_reg[sc_pick*SPLIT_W+:SPLIT_W];
+    sc_to_page = PAGE_BEATS - {1'b0, sc_addr[11:4]};
+    sc_burst = sc_beats;
+    if (sc_burst > {4'd0, MAX_BEATS}) begin
+      sc_burst = {4'd0, MAX_BEATS};
+    end
+    if (sc_burst > sc_to_page) begin
+      sc_burst = sc_to_page;
+    end
+    sel_valid_next = HAS_SCREEN && sc_found;
+    sel_screen_next = sc_pick;
+    sel_burst_next = sc_burst[BEAT_W-1:0];
+    sel_final_next = (sc_burst == sc_beats);
+    sel_addr_next = sc_addr + {{(`RDS_AXI_ADDR_W - SPLIT_W - 4) {1'b0}}, sc_burst, 4'd0};
 
     // Find a free ID
     for (k = IDS - 1; k >= 0; k = k - 1) begin
@@ -265,25 +394,73 @@ module rds_rdma #(
       arvalid_next = 1'b0;
     end
 
+    // Pay for a screening burst as the slave accepts it
+    // Tokens still come in while the burst waits, so the bucket that let it
+    // issue covers it then, and the slave sees the metered rate.
+    token_sum = tokens_reg + TOKEN_RATE;
+    if (arvalid_reg && m_axi_arready && ar_screen_reg) begin
+      token_sum = token_sum - {1'b0, arlen_reg + 5'd1, 4'd0};
+    end
+    tokens_next = (token_sum > TOKEN_DEPTH) ? TOKEN_DEPTH : token_sum;
+
+    // Choose between the two splitters, alternating when both can go
+    // A screening burst needs its whole size in tokens and a read to spare.
+    main_ready = split_busy_reg && id_found && !arvalid_reg;
+    screen_ready = HAS_SCREEN && sel_valid_reg && sc_valid_reg[sel_screen_reg] &&
+        id_found && !arvalid_reg && (sc_reads_reg < SCREEN_LIMIT) &&
+        (tokens_reg >= {1'b0, sel_burst_reg, 4'd0});
+    issue_screen = screen_ready && (!main_ready || screen_turn_reg);
+    issue_main = main_ready && !issue_screen;
+    issue = issue_main || issue_screen;
+    if (issue_screen) begin
+      sc_index  = sel_screen_reg;
+      issue_req = SCREEN_REQ + {{(REQ_W - SCREEN_W) {1'b0}}, sel_screen_reg};
+    end
+    tail_id = tail_padded[issue_req*ID_W+:ID_W];
+
     // Issue one burst on a free ID
     // Only an empty address register takes a burst, which keeps arready off
     // the address adder. One burst every other cycle is still plenty.
-    issue   = split_busy_reg && id_found && !arvalid_reg;
-    tail_id = tail_padded[split_req_reg*ID_W+:ID_W];
-    if (issue) begin
+    if (issue_main) begin
       arvalid_next = 1'b1;
       arid_next = id_free;
       araddr_next = split_addr_reg;
       arlen_next = burst[3:0] - 4'd1;
+      ar_screen_next = 1'b0;
       busy_next[id_free] = 1'b1;
       len_next[id_free*BEAT_W+:BEAT_W] = burst[BEAT_W-1:0];
       recv_next[id_free*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
       final_next[id_free] = (burst == split_beats_reg);
       link_valid_next[id_free] = 1'b0;
+      sc_id_next[id_free] = 1'b0;
+      screen_turn_next = 1'b1;
       split_addr_next = split_addr_reg + {{(`RDS_AXI_ADDR_W - SPLIT_W - 4) {1'b0}}, burst, 4'd0};
       split_beats_next = split_beats_reg - burst;
       if (burst == split_beats_reg) begin
         split_busy_next = 1'b0;
+      end
+    end
+
+    // Issue a screening burst, and move its context on
+    if (issue_screen) begin
+      arvalid_next = 1'b1;
+      arid_next = id_free;
+      araddr_next = sc_addr_reg[sc_index*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W];
+      arlen_next = sel_burst_reg[3:0] - 4'd1;
+      ar_screen_next = 1'b1;
+      busy_next[id_free] = 1'b1;
+      len_next[id_free*BEAT_W+:BEAT_W] = sel_burst_reg;
+      recv_next[id_free*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
+      final_next[id_free] = sel_final_reg;
+      link_valid_next[id_free] = 1'b0;
+      sc_id_next[id_free] = 1'b1;
+      screen_turn_next = 1'b0;
+      sc_last_next = sc_index;
+      sc_addr_next[sc_index*`RDS_AXI_ADDR_W+:`RDS_AXI_ADDR_W] = sel_addr_reg;
+      sc_beats_next[sc_index*SPLIT_W+:SPLIT_W] = sc_beats_reg[sc_index*SPLIT_W+:SPLIT_W] -
+          {4'd0, sel_burst_reg};
+      if (sel_final_reg) begin
+        sc_valid_next[sc_index] = 1'b0;
       end
     end
 
@@ -341,6 +518,10 @@ module rds_rdma #(
       drained_next[select_req_reg*BEAT_W+:BEAT_W] = drain_done ? {BEAT_W{1'b0}} : drain_beat + 5'd1;
     end
 
+    // Count the screening reads that hold an ID
+    sc_reads_next = sc_reads_reg + {{ID_W{1'b0}}, issue_screen} -
+        {{ID_W{1'b0}}, drain_done && sc_id_reg[drain_id]};
+
     // Free the ID after its last beat and move the head on
     if (drain_done) begin
       busy_next[drain_id] = 1'b0;
@@ -355,15 +536,15 @@ module rds_rdma #(
     // A burst that joins an order whose only entry leaves in this cycle
     // becomes its head.
     if (issue) begin
-      if (head_valid_padded[split_req_reg] &&
-          !(drain_done && select_req_reg == split_req_reg && !link_valid_reg[drain_id])) begin
+      if (head_valid_padded[issue_req] &&
+          !(drain_done && select_req_reg == issue_req && !link_valid_reg[drain_id])) begin
         link_next[tail_id*ID_W+:ID_W] = id_free;
         link_valid_next[tail_id] = 1'b1;
       end else begin
-        head_valid_next[split_req_reg] = 1'b1;
-        head_next[split_req_reg*ID_W+:ID_W] = id_free;
+        head_valid_next[issue_req] = 1'b1;
+        head_next[issue_req*ID_W+:ID_W] = id_free;
       end
-      tail_next[split_req_reg*ID_W+:ID_W] = id_free;
+      tail_next[issue_req*ID_W+:ID_W] = id_free;
     end
 
     // Load the beat read last cycle into its return register
@@ -403,6 +584,18 @@ module rds_rdma #(
       out_valid_reg <= {REQUESTERS{1'b0}};
       out_err_reg <= {REQUESTERS{1'b0}};
       out_last_reg <= {REQUESTERS{1'b0}};
+      sc_valid_reg <= {SCREEN_SLOTS{1'b0}};
+      sc_beats_reg <= {(SCREEN_SLOTS * SPLIT_W) {1'b0}};
+      sc_last_reg <= {SCREEN_W{1'b0}};
+      sel_valid_reg <= 1'b0;
+      sel_screen_reg <= {SCREEN_W{1'b0}};
+      sel_burst_reg <= {BEAT_W{1'b0}};
+      sel_final_reg <= 1'b0;
+      tokens_reg <= TOKEN_DEPTH;
+      sc_reads_reg <= {(ID_W + 1) {1'b0}};
+      sc_id_reg <= {IDS{1'b0}};
+      ar_screen_reg <= 1'b0;
+      screen_turn_reg <= 1'b0;
     end else begin
       split_busy_reg <= split_busy_next;
       split_req_reg <= split_req_next;
@@ -430,6 +623,18 @@ module rds_rdma #(
       out_valid_reg <= out_valid_next;
       out_err_reg <= out_err_next;
       out_last_reg <= out_last_next;
+      sc_valid_reg <= sc_valid_next;
+      sc_beats_reg <= sc_beats_next;
+      sc_last_reg <= sc_last_next;
+      sel_valid_reg <= sel_valid_next;
+      sel_screen_reg <= sel_screen_next;
+      sel_burst_reg <= sel_burst_next;
+      sel_final_reg <= sel_final_next;
+      tokens_reg <= tokens_next;
+      sc_reads_reg <= sc_reads_next;
+      sc_id_reg <= sc_id_next;
+      ar_screen_reg <= ar_screen_next;
+      screen_turn_reg <= screen_turn_next;
     end
   end
 
@@ -438,6 +643,8 @@ module rds_rdma #(
     split_addr_reg <= split_addr_next;
     araddr_reg <= araddr_next;
     out_data_reg <= out_data_next;
+    sc_addr_reg <= sc_addr_next;
+    sel_addr_reg <= sel_addr_next;
   end
 
   // Reorder buffer, one slot of 16 beats an ID

@@ -66,7 +66,8 @@ module rds_top (
 
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer QUEUES = `RDS_NUM_QUEUES;
-  localparam integer REQUESTERS = 2 * ARRAYS + 1;
+  localparam integer SCREEN_FIRST = 2 * ARRAYS + 1;
+  localparam integer REQUESTERS = SCREEN_FIRST + ARRAYS;
   localparam integer COMMITS = 2 * ARRAYS;
   localparam integer TB_COMMIT = ARRAYS;
   localparam integer ADDR_W = `RDS_AXI_ADDR_W;
@@ -76,7 +77,8 @@ module rds_top (
   localparam integer SCORE_W = `RDS_SCORE_W;
   localparam integer GAPS_W = 4 * `RDS_GAP_W;
 
-  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a
+  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a,
+  // 9 + a the screening reads of feeder a
   wire [REQUESTERS-1:0] req_valid;
   wire [REQUESTERS-1:0] req_ready;
   wire [REQUESTERS*ADDR_W-1:0] req_addr;
@@ -384,9 +386,24 @@ module rds_top (
       .stat_traps_o     (stat_traps)
   );
 
+  // Hold the screening requesters idle
+  assign req_valid[SCREEN_FIRST+:ARRAYS] = {ARRAYS{1'b0}};
+  assign req_addr[SCREEN_FIRST*ADDR_W+:ARRAYS*ADDR_W] = {(ARRAYS * ADDR_W) {1'b0}};
+  assign req_len[SCREEN_FIRST*LEN_W+:ARRAYS*LEN_W] = {(ARRAYS * LEN_W) {1'b0}};
+  assign rsp_ready[SCREEN_FIRST+:ARRAYS] = {ARRAYS{1'b1}};
+  wire unused_screen = ^{
+    req_ready[SCREEN_FIRST+:ARRAYS],
+    rsp_valid[SCREEN_FIRST+:ARRAYS],
+    rsp_data[SCREEN_FIRST*DATA_W+:ARRAYS*DATA_W],
+    rsp_err[SCREEN_FIRST+:ARRAYS],
+    rsp_last[SCREEN_FIRST+:ARRAYS]
+  };
+
   rds_rdma #(
-      .REQUESTERS(REQUESTERS),
-      .LEN_W     (LEN_W)
+      .REQUESTERS  (REQUESTERS),
+      .LEN_W       (LEN_W),
+      .SCREEN_FIRST(SCREEN_FIRST),
+      .SCREENERS   (ARRAYS)
   ) u_rdma (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -4,7 +4,11 @@
 
 module rds_rdma_chk #(
     parameter int REQUESTERS = 9,
-    parameter int LEN_W = 16
+    parameter int LEN_W = 16,
+    parameter int SCREENERS = 0,
+    parameter int SCREEN_READS = 6,
+    parameter int SCREEN_RATE = 6,
+    parameter int SCREEN_DEPTH = 256
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -27,7 +31,9 @@ module rds_rdma_chk #(
     input logic [             `RDS_AXI_ID_W-1:0] m_axi_rid,
     input logic                                  m_axi_rlast,
     input logic                                  m_axi_rvalid,
-    input logic                                  m_axi_rready
+    input logic                                  m_axi_rready,
+    input logic                                  ar_screen,
+    input logic [             `RDS_AXI_ID_W:0] sc_reads
 );
 
   localparam int IDS = `RDS_AXI_MAX_READS;
@@ -60,6 +66,30 @@ module rds_rdma_chk #(
         end
       end
       outstanding_count_reg <= outstanding_count_reg + 5'(ar_take) - 5'(r_take && m_axi_rlast);
+    end
+  end
+
+  // Shadow of the screening meter, paid as the slave accepts a burst
+  logic [IDS-1:0] screen_id_reg;
+  logic [4:0] screen_flight_reg;
+  logic [10:0] tokens_reg;
+  wire screen_take = ar_take && ar_screen;
+  wire [10:0] screen_bytes = 11'((m_axi_arlen + 8'd1) * 16);
+  wire [10:0] tokens_paid = tokens_reg - (screen_take ? screen_bytes : 11'd0);
+  wire screen_done = r_take && m_axi_rlast && screen_id_reg[m_axi_rid];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      screen_id_reg <= '0;
+      screen_flight_reg <= '0;
+      tokens_reg <= 11'(SCREEN_DEPTH);
+    end else begin
+      if (ar_take) begin
+        screen_id_reg[m_axi_arid] <= ar_screen;
+      end
+      screen_flight_reg <= screen_flight_reg + 5'(screen_take) - 5'(screen_done);
+      tokens_reg <= (tokens_paid + 11'(SCREEN_RATE) > 11'(SCREEN_DEPTH)) ? 11'(SCREEN_DEPTH) :
+          tokens_paid + 11'(SCREEN_RATE);
     end
   end
 
@@ -110,6 +140,41 @@ module rds_rdma_chk #(
     rst_n && r_take |->
       outstanding_reg[m_axi_rid] && (m_axi_rlast == (beats_left_reg[m_axi_rid] == 9'd1)))
   else $error("rds_rdma: beat on ID %0d does not belong to an outstanding burst", m_axi_rid);
+
+  // Screening bursts stay within the token bucket and the reads allowed
+  a_screen_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && screen_take |-> tokens_reg >= screen_bytes)
+  else
+    $error(
+        "rds_rdma: screening burst of %0d bytes with %0d bytes in the bucket",
+        screen_bytes,
+        tokens_reg
+    );
+
+  a_screen_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && screen_take |-> screen_flight_reg < 5'(SCREEN_READS))
+  else $error("rds_rdma: screening read issued with %0d in flight", screen_flight_reg);
+
+  a_screen_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> sc_reads <= 5'(SCREEN_READS) && 5'(sc_reads) >= screen_flight_reg)
+  else $error("rds_rdma: screening reads hold %0d IDs", sc_reads);
+
+  a_screen_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && SCREENERS == 0 |-> !screen_take)
+  else $error("rds_rdma: screening burst without screening requesters");
+
+  // Each limit is reached
+  c_screen_tokens :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && screen_take && tokens_paid < 11'(SCREEN_RATE));
+
+  c_screen_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && screen_flight_reg == 5'(SCREEN_READS));
 
   // Returns are always taken and nothing moves in reset
   a_r_ready :
@@ -198,8 +263,12 @@ module rds_rdma_chk #(
 endmodule
 
 bind rds_rdma rds_rdma_chk #(
-    .REQUESTERS(REQUESTERS),
-    .LEN_W     (LEN_W)
+    .REQUESTERS  (REQUESTERS),
+    .LEN_W       (LEN_W),
+    .SCREENERS   (SCREENERS),
+    .SCREEN_READS(SCREEN_READS),
+    .SCREEN_RATE (SCREEN_RATE),
+    .SCREEN_DEPTH(SCREEN_DEPTH)
 ) u_rds_rdma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -222,5 +291,7 @@ bind rds_rdma rds_rdma_chk #(
     .m_axi_rid    (m_axi_rid),
     .m_axi_rlast  (m_axi_rlast),
     .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready)
+    .m_axi_rready (m_axi_rready),
+    .ar_screen    (ar_screen_reg),
+    .sc_reads     (sc_reads_reg)
 );

@@ -3,10 +3,17 @@
 `timescale 1ns / 1ps
 `include "rds_defs.vh"
 
-module tb_rdma;
+module tb_rdma #(
+    parameter int REQUESTERS = 9,
+    parameter int SCREEN_FIRST = 9,
+    parameter int SCREENERS = 0
+);
 
-  localparam int REQUESTERS = 9;
   localparam int LEN_W = 16;
+  localparam int SCREEN_READS = 6;
+  localparam int SCREEN_RATE = 6;
+  localparam int SCREEN_DEPTH = 256;
+  localparam logic [31:0] SCREEN_REGION = 32'h0003_0000;
   localparam int IDS = `RDS_AXI_MAX_READS;
   localparam int ADDR_W = `RDS_AXI_ADDR_W;
   localparam int DATA_W = `RDS_AXI_DATA_W;
@@ -24,6 +31,8 @@ module tb_rdma;
   int stream_mode;
   int watchdog_cycles;
   longint unsigned error_salt;
+  int screen_bytes;
+  int screen_gap;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -59,8 +68,10 @@ module tb_rdma;
   logic rready;
 
   rds_rdma #(
-      .REQUESTERS(REQUESTERS),
-      .LEN_W     (LEN_W)
+      .REQUESTERS  (REQUESTERS),
+      .LEN_W       (LEN_W),
+      .SCREEN_FIRST(SCREEN_FIRST),
+      .SCREENERS   (SCREENERS)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -158,10 +169,18 @@ module tb_rdma;
   longint error_beats = 0;
   int failures = 0;
 
+  function automatic bit is_screen(int r);
+    return r >= SCREEN_FIRST && r < SCREEN_FIRST + SCREENERS;
+  endfunction
+
   function automatic void new_request(int r);
     logic [ADDR_W-1:0] addr;
     int bytes;
-    if (r == 0) begin
+    if (is_screen(r)) begin
+      bytes = screen_bytes != 0 ? screen_bytes : 16 * pick(1, 64);
+      addr = {SCREEN_REGION + 32'(r), 20'(pick(0, 1048575)), 12'(pick(0, 255) << 4)};
+      if (screen_bytes != 0) addr[7:0] = 8'd0;
+    end else if (r == 0) begin
       bytes = 64;
       addr = {32'h0000_1000, 16'h0000, 10'(pick(0, 1023)), 6'd0};
     end else if (stream_mode != 0 || chance(50)) begin
@@ -191,10 +210,17 @@ module tb_rdma;
     if (!$value$plusargs("errors=%d", error_pct)) error_pct = 3;
     if (!$value$plusargs("stream=%d", stream_mode)) stream_mode = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    if (!$value$plusargs("screen_bytes=%d", screen_bytes)) screen_bytes = 0;
+    if (!$value$plusargs("screen_gap=%d", screen_gap)) screen_gap = 0;
     rng_state = name_hash(seed_name);
     error_salt = name_hash({seed_name, "/errors"});
     $display("tb_rdma: seed %s, %0d requests a requester, latency %0d to %0d, %0d%% errors",
              seed_name, requests_each, latency_min, latency_max, error_pct);
+    if (SCREENERS > 0) begin
+      $display("tb_rdma: screening requesters %0d to %0d, %0s bytes a request, gap up to %0d",
+               SCREEN_FIRST, SCREEN_FIRST + SCREENERS - 1,
+               screen_bytes != 0 ? $sformatf("%0d", screen_bytes) : "16 to 1024", screen_gap);
+    end
   end
 
   // Reset
@@ -261,6 +287,125 @@ module tb_rdma;
     end
   end
 
+  // Screening monitor: the meter, the reads in flight, fairness, and the IDs
+  // that the other requesters still get
+  bit screen_id[IDS];
+  int screen_flight = 0;
+  int other_flight = 0;
+  int tokens = SCREEN_DEPTH;
+  int screen_flight_max = 0;
+  int other_beside_full = 0;
+  bit tokens_emptied = 1'b0;
+  longint screen_total = 0;
+  longint screen_first = -1;
+  longint screen_last = 0;
+  longint asked_beats[REQUESTERS];
+  longint issued_beats[REQUESTERS];
+  int fair_bursts[REQUESTERS];
+  int ar_req;
+  int ar_bytes;
+  bit all_waiting;
+
+  function automatic int requester_of(logic [ADDR_W-1:0] addr);
+    logic [31:0] high = addr[63:32];
+    if (high >= SCREEN_REGION && high < SCREEN_REGION + 32'(REQUESTERS)) return int'(high - SCREEN_REGION);
+    if (high >= 32'h0002_0000) return int'(high - 32'h0002_0000);
+    if (high >= 32'h0001_0000) return int'(high - 32'h0001_0000);
+    return 0;
+  endfunction
+
+  initial begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      asked_beats[r] = 0;
+      issued_beats[r] = 0;
+      fair_bursts[r] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && SCREENERS > 0) begin
+      // Free the reads whose last beat returns
+      if (rvalid && rready && rlast) begin
+        if (screen_id[rid]) screen_flight--;
+        else other_flight--;
+      end
+
+      // Pay for each accepted screening burst, then add this cycle's tokens
+      ar_bytes = 0;
+      if (arvalid && arready) begin
+        ar_req = requester_of(araddr);
+        screen_id[arid] = is_screen(ar_req);
+        issued_beats[ar_req] += longint'(arlen) + 1;
+        if (is_screen(ar_req)) begin
+          ar_bytes = 16 * (int'(arlen) + 1);
+          screen_flight++;
+          screen_total += ar_bytes;
+          if (screen_first < 0) screen_first = cycle;
+          screen_last = cycle;
+          all_waiting = 1'b1;
+          for (int s = SCREEN_FIRST; s < SCREEN_FIRST + SCREENERS; s++) begin
+            if (s != ar_req && !req_valid[s] && asked_beats[s] <= issued_beats[s]) all_waiting = 1'b0;
+          end
+          if (all_waiting) fair_bursts[ar_req]++;
+        end else begin
+          other_flight++;
+        end
+      end
+      if (ar_bytes > tokens) begin
+        $error("tb_rdma: screening burst of %0d bytes with %0d bytes in the bucket", ar_bytes, tokens);
+        failures++;
+      end
+      tokens = tokens - ar_bytes;
+      if (ar_bytes > 0 && tokens < SCREEN_RATE) tokens_emptied = 1'b1;
+      tokens = tokens + SCREEN_RATE > SCREEN_DEPTH ? SCREEN_DEPTH : tokens + SCREEN_RATE;
+
+      // Check the reads in flight
+      if (screen_flight > SCREEN_READS) begin
+        $error("tb_rdma: %0d screening reads in flight", screen_flight);
+        failures++;
+      end
+      if (screen_flight > screen_flight_max) screen_flight_max = screen_flight;
+      if (screen_flight == SCREEN_READS && other_flight > other_beside_full) begin
+        other_beside_full = other_flight;
+      end
+    end
+  end
+
+  // Report the screening figures and check the limits, fairness and IDs
+  function automatic void check_screening();
+    int least = 1 << 30;
+    int most = 0;
+    longint span = screen_last - screen_first + 1;
+    for (int s = SCREEN_FIRST; s < SCREEN_FIRST + SCREENERS; s++) begin
+      if (fair_bursts[s] < least) least = fair_bursts[s];
+      if (fair_bursts[s] > most) most = fair_bursts[s];
+    end
+    $display("tb_rdma: screening %0d bytes in %0d cycles (%0.2f a cycle), at most %0d in flight, %0d other reads beside a full set",
+             screen_total, span, real'(screen_total) / real'(span), screen_flight_max, other_beside_full);
+    $display("tb_rdma: screening bursts while all four wait, least %0d and most %0d", least, most);
+    if (screen_total > longint'(SCREEN_DEPTH) + longint'(SCREEN_RATE) * span) begin
+      $error("tb_rdma: screening read more than its rate allows");
+      failures++;
+    end
+    if (screen_flight_max != SCREEN_READS) begin
+      $error("tb_rdma: screening reads never reached their limit of %0d in flight", SCREEN_READS);
+      failures++;
+    end
+    if (!tokens_emptied) begin
+      $error("tb_rdma: the screening bucket never emptied");
+      failures++;
+    end
+    if (most - least > 2 + most / 10) begin
+      $error("tb_rdma: screening requesters got %0d to %0d bursts", least, most);
+      failures++;
+    end
+    if (stream_mode != 0 && other_beside_full < IDS - SCREEN_READS) begin
+      $error("tb_rdma: with %0d screening reads in flight the others held at most %0d IDs",
+             SCREEN_READS, other_beside_full);
+      failures++;
+    end
+  endfunction
+
   // Requesters: issue, then check every beat in request order
   logic [ADDR_W-1:0] req_base;
   int beats;
@@ -273,12 +418,17 @@ module tb_rdma;
         if (req_valid[r] && req_ready[r]) begin
           req_base = req_addr[r*ADDR_W+:ADDR_W];
           beats = int'(req_len[r*LEN_W+:LEN_W]) / 16;
+          asked_beats[r] += beats;
           for (int b = 0; b < beats; b++) begin
             expected[r].push_back('{addr: req_base + ADDR_W'(16 * b), last: b == beats - 1});
           end
           issued[r]++;
           req_valid[r] <= 1'b0;
-          gap[r] <= stream_mode != 0 ? 0 : pick(0, 40);
+          if (is_screen(r)) begin
+            gap[r] <= pick(0, screen_gap);
+          end else begin
+            gap[r] <= stream_mode != 0 ? 0 : pick(0, 40);
+          end
         end else if (!req_valid[r] && issued[r] < requests_each && expected[r].size() < 600) begin
           if (gap[r] > 0) begin
             gap[r] <= gap[r] - 1;
@@ -340,6 +490,7 @@ module tb_rdma;
           $error("tb_rdma: streaming kept the R channel busy under 60%% of the time");
           failures++;
         end
+        if (SCREENERS > 0) check_screening();
         if (failures == 0 && error_pct > 0 && error_beats == 0) begin
           $error("tb_rdma: no failed beat was returned, so error marks went unchecked");
           failures++;
