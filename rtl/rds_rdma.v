@@ -3,10 +3,10 @@
 `include "rds_defs.vh"
 
 module rds_rdma #(
-    parameter REQUESTERS   = 9,
+    parameter REQUESTERS   = 13,
     parameter LEN_W        = 16,
-    parameter SCREEN_FIRST = 0,
-    parameter SCREENERS    = 0,
+    parameter SCREEN_FIRST = 9,
+    parameter SCREENERS    = 4,
     parameter SCREEN_READS = 6,
     parameter SCREEN_RATE  = 6,
     parameter SCREEN_DEPTH = 256

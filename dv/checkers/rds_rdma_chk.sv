@@ -3,9 +3,9 @@
 `include "rds_defs.vh"
 
 module rds_rdma_chk #(
-    parameter int REQUESTERS = 9,
+    parameter int REQUESTERS = 13,
     parameter int LEN_W = 16,
-    parameter int SCREENERS = 0,
+    parameter int SCREENERS = 4,
     parameter int SCREEN_READS = 6,
     parameter int SCREEN_RATE = 6,
     parameter int SCREEN_DEPTH = 256

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/rds_ram_1r1w.v
+rtl/rds_rdma.v
