@@ -22,6 +22,8 @@
 #define RDS_REG_STAT_PUBLISH_REJECTS 0x00A4u
 #define RDS_REG_STAT_IGNORED         0x00A8u
 #define RDS_REG_STAT_TRAPS           0x00ACu
+#define RDS_REG_STAT_SCREENED        0x00B0u
+#define RDS_REG_STAT_FILTERED        0x00B4u
 #define RDS_REG_QUEUE                0x1000u
 #define RDS_REG_QUEUE_STRIDE         0x0040u
 #define RDS_REG_MATRIX               0x4000u
@@ -246,8 +248,14 @@
 #define RDS_DESC_BAND_MASK      0x3u
 #define RDS_DESC_ZDROP_EN_SHIFT 6
 #define RDS_DESC_ZDROP_EN_MASK  0x1u
+#define RDS_DESC_SCREEN_SHIFT   7
+#define RDS_DESC_SCREEN_MASK    0x1u
 #define RDS_DESC_SET_SHIFT      8
 #define RDS_DESC_SET_MASK       0x7u
+
+/* Screening limit E, the halfword at byte 44 */
+#define RDS_DESC_LIMIT_OFFSET 44u
+#define RDS_DESC_LIMIT_MASK   0xFFFFu
 
 #define RDS_MODE_GLOBAL 0u
 #define RDS_MODE_EXTEND 1u
@@ -275,6 +283,16 @@
 #define RDS_CPL_BONUS_MASK    0x1u
 #define RDS_CPL_TB_SHIFT      10
 #define RDS_CPL_TB_MASK       0x1u
+#define RDS_CPL_FILTERED_SHIFT   11
+#define RDS_CPL_FILTERED_MASK    0x1u
+#define RDS_CPL_SCREENED_SHIFT   12
+#define RDS_CPL_SCREENED_MASK    0x1u
+#define RDS_CPL_INCOMPLETE_SHIFT 13
+#define RDS_CPL_INCOMPLETE_MASK  0x1u
+
+/* Screening bound B, the word at byte 56 */
+#define RDS_CPL_BOUND_OFFSET 56u
+#define RDS_CPL_BOUND_MASK   0xFFFFFFFFu
 
 /* Completion queue halfword, bits 15:4 written as 0 */
 #define RDS_CPL_QUEUE_SHIFT 0
@@ -303,7 +321,8 @@ struct rds_desc {
   uint32_t target_start;
   uint16_t query_len;
   uint16_t target_len;
-  uint32_t reserved0;
+  uint16_t limit;
+  uint16_t reserved0;
   uint64_t result_base;
   uint32_t result_size;
   uint32_t reserved1;
@@ -332,7 +351,8 @@ struct rds_cpl {
   uint32_t cells;
   uint16_t start_i;
   uint16_t start_j;
-  uint32_t reserved[2];
+  uint32_t bound;
+  uint32_t reserved;
 };
 
 #ifdef __cplusplus
@@ -346,5 +366,7 @@ RDS_STATIC_ASSERT(sizeof(struct rds_cpl) == 64, "completion record size");
 RDS_STATIC_ASSERT(offsetof(struct rds_desc, result_base) == 48, "result base");
 RDS_STATIC_ASSERT(offsetof(struct rds_cpl, cells) == 48, "cells");
 RDS_STATIC_ASSERT(offsetof(struct rds_cpl, start_i) == 52, "start cell");
+RDS_STATIC_ASSERT(offsetof(struct rds_desc, limit) == RDS_DESC_LIMIT_OFFSET, "limit");
+RDS_STATIC_ASSERT(offsetof(struct rds_cpl, bound) == RDS_CPL_BOUND_OFFSET, "bound");
 
 #endif
