@@ -66,6 +66,8 @@ module rds_qmgr (
     input  wire [                       `RDS_IDX_W-1:0] done_seq_i,
     input  wire                                         done_err_i,
     input  wire                                         done_trap_i,
+    input  wire                                         done_screened_i,
+    input  wire                                         done_filtered_i,
     // Halts and trap registers from the trap unit
     input  wire [                  `RDS_NUM_QUEUES-1:0] halt_i,
     input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_index_i,
@@ -204,6 +206,28 @@ module rds_qmgr (
       .steer_pending_o (steer_pending)
   );
 
+  // Mark the records made visible as screened or filtered
+  wire [QUEUES-1:0] visible_screened;
+  wire [QUEUES-1:0] visible_filtered;
+
+  rds_qmgr_marks u_marks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .done_valid_i   (done_valid_i),
+      .done_queue_i   (done_queue_i),
+      .done_seq_i     (done_seq_i),
+      .done_err_i     (done_err_i),
+      .done_trap_i    (done_trap_i),
+      .done_screened_i(done_screened_i),
+      .done_filtered_i(done_filtered_i),
+      .cpl_prod_i     (cpl_prod_o),
+      .squash_i       (squash_o),
+      .squash_seq_i   (squash_seq_o),
+      .visible_i      (visible),
+      .screened_o     (visible_screened),
+      .filtered_o     (visible_filtered)
+  );
+
   // Route the starts of the leaders to their queues
   // A queue runs on one group, so at most one leader starts a job of it in a
   // cycle.
@@ -263,6 +287,8 @@ module rds_qmgr (
       .irq_set_i        (irq_set | trap_irq_i),
       .irq_clear_i      (irq_clear),
       .visible_i        (visible),
+      .visible_screened_i(visible_screened),
+      .visible_filtered_i(visible_filtered),
       .ignored_i        (|ignored),
       .busy_cycle_i     (busy_cycle_i),
       .cells_valid_i    (cells_valid_i),

@@ -46,6 +46,8 @@ module rds_qmgr_regs (
     input  wire [             `RDS_NUM_QUEUES-1:0] irq_set_i,
     input  wire [             `RDS_NUM_QUEUES-1:0] irq_clear_i,
     input  wire [             `RDS_NUM_QUEUES-1:0] visible_i,
+    input  wire [             `RDS_NUM_QUEUES-1:0] visible_screened_i,
+    input  wire [             `RDS_NUM_QUEUES-1:0] visible_filtered_i,
     input  wire                                    ignored_i,
     input  wire [             `RDS_NUM_ARRAYS-1:0] busy_cycle_i,
     input  wire [             `RDS_NUM_ARRAYS-1:0] cells_valid_i,
@@ -92,6 +94,8 @@ module rds_qmgr_regs (
   reg [STAT_W-1:0] stat_jobs_reg;
   reg [STAT_W-1:0] stat_rejects_reg;
   reg [STAT_W-1:0] stat_ignored_reg;
+  reg [STAT_W-1:0] stat_screened_reg;
+  reg [STAT_W-1:0] stat_filtered_reg;
 
   // Address areas
   wire [ADDR_W-1:0] write_addr = {s_axil_awaddr[ADDR_W-1:2], 2'b00};
@@ -145,13 +149,19 @@ module rds_qmgr_regs (
   wire [IRQ_W-1:0] irq_set = {part_switch_i, irq_set_i};
   wire [IRQ_W-1:0] irq_status_next = (irq_status_reg & ~irq_clear & ~{1'b0, irq_clear_i}) | irq_set;
 
-  // Count visible records
+  // Count visible records, and those screened or filtered among them
   reg [4:0] visible_count;
+  reg [4:0] screened_count;
+  reg [4:0] filtered_count;
   integer q;
   always @* begin
-    visible_count = 5'd0;
+    visible_count  = 5'd0;
+    screened_count = 5'd0;
+    filtered_count = 5'd0;
     for (q = 0; q < QUEUES; q = q + 1) begin
-      visible_count = visible_count + {4'd0, visible_i[q]};
+      visible_count  = visible_count + {4'd0, visible_i[q]};
+      screened_count = screened_count + {4'd0, visible_screened_i[q]};
+      filtered_count = filtered_count + {4'd0, visible_filtered_i[q]};
     end
   end
 
@@ -168,6 +178,8 @@ module rds_qmgr_regs (
       stat_jobs_reg    <= {STAT_W{1'b0}};
       stat_rejects_reg <= {STAT_W{1'b0}};
       stat_ignored_reg <= {STAT_W{1'b0}};
+      stat_screened_reg <= {STAT_W{1'b0}};
+      stat_filtered_reg <= {STAT_W{1'b0}};
       for (a = 0; a < ARRAYS; a = a + 1) begin
         stat_busy_reg[a]  <= {STAT_W{1'b0}};
         stat_cells_reg[a] <= {STAT_W{1'b0}};
@@ -203,6 +215,8 @@ module rds_qmgr_regs (
 
       // Statistics
       stat_jobs_reg <= stat_jobs_reg + {{(STAT_W - 5) {1'b0}}, visible_count};
+      stat_screened_reg <= stat_screened_reg + {{(STAT_W - 5) {1'b0}}, screened_count};
+      stat_filtered_reg <= stat_filtered_reg + {{(STAT_W - 5) {1'b0}}, filtered_count};
       if (publish_reject_i) begin
         stat_rejects_reg <= stat_rejects_reg + 1'b1;
       end
@@ -260,6 +274,8 @@ module rds_qmgr_regs (
         `RDS_REG_STAT_PUBLISH_REJECTS: rdata_next = stat_rejects_reg;
         `RDS_REG_STAT_IGNORED: rdata_next = stat_ignored_reg;
         `RDS_REG_STAT_TRAPS: rdata_next = stat_traps_i;
+        `RDS_REG_STAT_SCREENED: rdata_next = stat_screened_reg;
+        `RDS_REG_STAT_FILTERED: rdata_next = stat_filtered_reg;
         default: ;
       endcase
     end

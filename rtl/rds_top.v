@@ -208,6 +208,8 @@ module rds_top (
   wire [`RDS_DIAG_W-1:0] done_last_d;
   wire [SCORE_W-1:0] done_score;
   wire [IDX_W-1:0] done_index;
+  wire done_screened;
+  wire done_filtered;
   wire [QUEUES*`RDS_QBASE_W-1:0] cpl_base;
   wire [QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size;
   wire [QUEUES*IDX_W-1:0] cpl_prod;
@@ -309,6 +311,8 @@ module rds_top (
       .done_seq_i      (done_seq),
       .done_err_i      (done_err),
       .done_trap_i     (done_trap),
+      .done_screened_i (done_screened),
+      .done_filtered_i (done_filtered),
       .halt_i          (halt),
       .halt_index_i    (halt_index),
       .halt_seq_i      (halt_seq),
@@ -672,6 +676,8 @@ module rds_top (
       .done_last_d_o (done_last_d),
       .done_score_o  (done_score),
       .done_index_o  (done_index),
+      .done_screened_o(done_screened),
+      .done_filtered_o(done_filtered),
       .rel_valid_o   (rel_valid),
       .rel_set_o     (rel_set),
       .cells_valid_o (cells_valid),

@@ -46,6 +46,8 @@ module rds_wrback (
     output wire [                      `RDS_DIAG_W-1:0] done_last_d_o,
     output wire [                     `RDS_SCORE_W-1:0] done_score_o,
     output wire [                       `RDS_IDX_W-1:0] done_index_o,
+    output wire                                         done_screened_o,
+    output wire                                         done_filtered_o,
     // Parameter set release
     output wire                                         rel_valid_o,
     output wire [                       `RDS_SET_W-1:0] rel_set_o,
@@ -396,6 +398,8 @@ module rds_wrback (
       .done_last_d_o (done_last_d_o),
       .done_score_o  (done_score_o),
       .done_index_o  (done_index_o),
+      .done_screened_o(done_screened_o),
+      .done_filtered_o(done_filtered_o),
       .rel_valid_o   (rel_valid_o),
       .rel_set_o     (rel_set_o),
       .cells_valid_o (cells_valid_o),

@@ -42,6 +42,8 @@ module rds_wrback_cpl (
     output wire [                      `RDS_DIAG_W-1:0] done_last_d_o,
     output wire [                     `RDS_SCORE_W-1:0] done_score_o,
     output wire [                       `RDS_IDX_W-1:0] done_index_o,
+    output wire                                         done_screened_o,
+    output wire                                         done_filtered_o,
     // Parameter set release
     output wire                                         rel_valid_o,
     output wire [                       `RDS_SET_W-1:0] rel_set_o,
@@ -90,7 +92,10 @@ module rds_wrback_cpl (
   localparam integer OUT_LAST_D = OUT_LAST_OK + 1;
   localparam integer OUT_SCORE = OUT_LAST_D + `RDS_DIAG_W;
   localparam integer OUT_INDEX = OUT_SCORE + `RDS_SCORE_W;
-  localparam integer OUT_W = OUT_INDEX + IDX_W;
+  localparam integer OUT_SCREENED = OUT_INDEX + IDX_W;
+  localparam integer OUT_FILTERED = OUT_SCREENED + 1;
+  localparam integer OUT_W = OUT_FILTERED + 1;
+  localparam integer BOUND_PAD = 32 - `RDS_SCREEN_BOUND_W;
 
   reg [2:0] path_reg;
   reg [2:0] path_next;
@@ -291,6 +296,10 @@ module rds_wrback_cpl (
     record[`RDS_CPL_INDEX] = ctx_reg[`RDS_CTX_DIDX];
     record[`RDS_CPL_SEQ] = ctx_reg[`RDS_CTX_SEQ];
     record[`RDS_CPL_QUEUE] = rec_queue;
+    record[`RDS_CPL_FILTERED] = res_reg[`RDS_RES_FILTERED];
+    record[`RDS_CPL_SCREENED] = res_reg[`RDS_RES_SCREENED];
+    record[`RDS_CPL_INCOMPLETE] = res_reg[`RDS_RES_INCOMPLETE];
+    record[`RDS_CPL_BOUND] = {{BOUND_PAD{1'b0}}, res_reg[`RDS_RES_BOUND]};
     if (rec_last_ok) begin
       record[`RDS_CPL_LAST_D] = res_reg[`RDS_RES_LAST_D];
     end
@@ -335,6 +344,8 @@ module rds_wrback_cpl (
     out_entry[OUT_LAST_D+:`RDS_DIAG_W] = record[`RDS_CPL_LAST_D];
     out_entry[OUT_SCORE+:`RDS_SCORE_W] = record[`RDS_CPL_SCORE];
     out_entry[OUT_INDEX+:IDX_W] = ctx_reg[`RDS_CTX_DIDX];
+    out_entry[OUT_SCREENED] = res_reg[`RDS_RES_SCREENED];
+    out_entry[OUT_FILTERED] = res_reg[`RDS_RES_FILTERED];
   end
 
   // Same entry for a squashed job that leaves without a write
@@ -559,6 +570,8 @@ module rds_wrback_cpl (
   assign done_last_d_o = done_reg[OUT_LAST_D+:`RDS_DIAG_W];
   assign done_score_o = done_reg[OUT_SCORE+:`RDS_SCORE_W];
   assign done_index_o = done_reg[OUT_INDEX+:IDX_W];
+  assign done_screened_o = done_reg[OUT_SCREENED];
+  assign done_filtered_o = done_reg[OUT_FILTERED];
   assign rel_valid_o = rel_valid_reg;
   assign rel_set_o = rel_set_reg;
   assign cells_valid_o = cells_valid_reg;

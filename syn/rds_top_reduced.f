@@ -27,6 +27,7 @@ rtl/rds_tb.v
 rtl/rds_qmgr_regs.v
 rtl/rds_qmgr_queue.v
 rtl/rds_qmgr_pick.v
+rtl/rds_qmgr_marks.v
 rtl/rds_reconf.v
 rtl/rds_qmgr.v
 rtl/rds_trap.v

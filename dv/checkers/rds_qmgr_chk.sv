@@ -40,7 +40,20 @@ module rds_qmgr_chk (
     input logic [                  `RDS_NUM_QUEUES*2-1:0] queue_leader,
     input logic [                    `RDS_NUM_ARRAYS-1:0] leader_mask,
     input logic [                        `RDS_PART_W-1:0] part_current,
-    input logic [                    `RDS_NUM_ARRAYS-1:0] pick_pause
+    input logic [                    `RDS_NUM_ARRAYS-1:0] pick_pause,
+    input logic                                          done_err_i,
+    input logic                                          done_trap_i,
+    input logic [                         `RDS_IDX_W-1:0] done_seq_i,
+    input logic                                          done_screened_i,
+    input logic                                          done_filtered_i,
+    input logic [                    `RDS_NUM_QUEUES-1:0] visible,
+    input logic [                    `RDS_NUM_QUEUES-1:0] visible_screened,
+    input logic [                    `RDS_NUM_QUEUES-1:0] visible_filtered,
+    input logic [         `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] cpl_prod_o,
+    input logic [                    `RDS_NUM_QUEUES-1:0] squash_o,
+    input logic [         `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_o,
+    input logic [                                   31:0] stat_screened_reg,
+    input logic [                                   31:0] stat_filtered_reg
 );
 
   // Leaders of the partition in force, which may still hand over old picks
@@ -51,6 +64,75 @@ module rds_qmgr_chk (
     !part_current[`RDS_PART_JOIN01] && !part_current[`RDS_PART_JOINALL],
     1'b1
   };
+
+  // Screening marks follow the records made visible by a cycle, and the
+  // counters by another
+  wire [`RDS_IDX_W-1:0] done_prod = cpl_prod_o[done_queue_i*`RDS_IDX_W+:`RDS_IDX_W];
+  wire done_shown = done_valid_i && !done_err_i && visible[done_queue_i] && (done_seq_i == done_prod);
+  wire filtered_visible = done_shown && done_filtered_i;
+
+  a_marks_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) |-> ((visible_screened | visible_filtered) & ~$past(visible)) == '0)
+  else $error("rds_qmgr: screened or filtered mark on a record not made visible");
+
+  a_filtered_screened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> (visible_filtered & ~visible_screened) == '0)
+  else $error("rds_qmgr: filtered record not marked screened");
+
+  a_filtered_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && done_valid_i && done_filtered_i |-> done_screened_i && !done_trap_i)
+  else $error("rds_qmgr: filtered completion unscreened or trapped");
+
+  a_marks_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && done_shown |=>
+        visible_screened[$past(done_queue_i)] == $past(done_screened_i) &&
+        visible_filtered[$past(done_queue_i)] == $past(done_filtered_i))
+  else $error("rds_qmgr: record made visible with marks other than its completion's");
+
+  a_stat_filtered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $past(rst_n, 2) |->
+        stat_filtered_reg == $past(stat_filtered_reg) + 32'($past(filtered_visible, 2)))
+  else $error("rds_qmgr: STAT_FILTERED moved apart from the filtered records made visible");
+
+  a_stat_screened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $past(rst_n, 2) |->
+        stat_screened_reg - $past(stat_screened_reg) <= 32'($countones($past(visible, 2))))
+  else $error("rds_qmgr: STAT_SCREENED counted more than the records made visible");
+
+  // A record made visible later as the queue's early trap record is marked
+  // with the screened bit of the trap completion that the queue kept
+  wire [`RDS_IDX_W-1:0] done_from_squash = done_seq_i - squash_seq_o[done_queue_i*`RDS_IDX_W+:`RDS_IDX_W];
+  wire done_kept = done_valid_i && !done_err_i && done_trap_i && (done_seq_i != done_prod) &&
+      !(squash_o[done_queue_i] && !done_from_squash[`RDS_IDX_W-1]);
+  logic [`RDS_NUM_QUEUES-1:0] kept_screened_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) kept_screened_reg <= '0;
+    else if (done_kept) kept_screened_reg[done_queue_i] <= done_screened_i;
+  end
+
+  for (genvar q = 0; q < `RDS_NUM_QUEUES; q++) begin : g_early_marks
+    wire shown_here = done_shown && (done_queue_i == q);
+
+    a_marks_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && visible[q] && !shown_here |=>
+          visible_screened[q] == $past(kept_screened_reg[q]) && !visible_filtered[q])
+    else $error("rds_qmgr: early record of queue %0d marked apart from its trap completion", q);
+  end
+
+  c_filtered_visible :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && filtered_visible);
+
+  c_screened_early :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && $past(visible != '0 && !done_shown) && visible_screened != '0);
 
   // Register port handshakes
   a_no_accept_in_reset :
@@ -328,7 +410,20 @@ bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
     .queue_leader  (queue_leader),
     .leader_mask   (leader_mask),
     .part_current  (part_current),
-    .pick_pause    (back)
+    .pick_pause       (back),
+    .done_err_i       (done_err_i),
+    .done_trap_i      (done_trap_i),
+    .done_seq_i       (done_seq_i),
+    .done_screened_i  (done_screened_i),
+    .done_filtered_i  (done_filtered_i),
+    .visible          (visible),
+    .visible_screened (visible_screened),
+    .visible_filtered (visible_filtered),
+    .cpl_prod_o       (cpl_prod_o),
+    .squash_o         (squash_o),
+    .squash_seq_o     (squash_seq_o),
+    .stat_screened_reg(u_regs.stat_screened_reg),
+    .stat_filtered_reg(u_regs.stat_filtered_reg)
 );
 
 bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (

@@ -56,7 +56,10 @@ module rds_wrback_chk (
     input logic                                          cpl_take_drop,
     input logic                                          cpl_path_drop,
     input logic [                                    1:0] cpl_chosen,
-    input logic [                         `RDS_CTX_W-1:0] cpl_ctx_reg
+    input logic [                         `RDS_CTX_W-1:0] cpl_ctx_reg,
+    input logic [         `RDS_NUM_ARRAYS*`RDS_RES_W-1:0] cpl_res_i,
+    input logic                                          done_screened_o,
+    input logic                                          done_filtered_o
 );
 
   localparam int ENGINES = `RDS_NUM_ARRAYS;
@@ -504,6 +507,44 @@ module rds_wrback_chk (
   c_record_error :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && (rr_valid_o & rr_err_o) != '0);
 
+  // A filtered job arrives with an empty result and leaves as a screened,
+  // untrapped record
+  for (genvar g = 0; g < ENGINES; g++) begin : g_filtered
+    wire [`RDS_RES_W-1:0] res = cpl_res_i[g*`RDS_RES_W+:`RDS_RES_W];
+    wire [CTX_W-1:0] ctx = cpl_ctx_i[g*CTX_W+:CTX_W];
+
+    a_filtered_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cpl_valid_i[g] && res[`RDS_RES_FILTERED] |->
+        res[`RDS_RES_SCREENED] && !res[`RDS_RES_INCOMPLETE] && res[`RDS_RES_TERM] == `RDS_TERM_END &&
+        !res[`RDS_RES_LAST_D_OK] && !res[`RDS_RES_MQE_OK] && !res[`RDS_RES_MTE_OK] &&
+        res[`RDS_RES_CELLS] == '0 && res[`RDS_RES_SCORE] == '0 && res[`RDS_RES_GMAX] == '0 &&
+        res[`RDS_RES_END_I] == '0 && res[`RDS_RES_END_J] == '0 && res[`RDS_RES_GMAX_I] == '0 &&
+        res[`RDS_RES_GMAX_J] == '0 && res[`RDS_RES_MQE] == '0 && res[`RDS_RES_MQE_J] == '0 &&
+        res[`RDS_RES_MTE] == '0 && res[`RDS_RES_MTE_I] == '0 && res[`RDS_RES_LAST_D] == '0 &&
+        !ctx[`RDS_CTX_TB_EN])
+    else $error("rds_wrback: filtered completion from engine %0d carries a result", g);
+
+    a_unscreened_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cpl_valid_i[g] && !res[`RDS_RES_SCREENED] |->
+        !res[`RDS_RES_FILTERED] && !res[`RDS_RES_INCOMPLETE] && res[`RDS_RES_BOUND] == '0)
+    else $error("rds_wrback: unscreened completion from engine %0d carries screening fields", g);
+  end
+
+  a_done_filtered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && done_valid_o && done_filtered_o |-> done_screened_o && !done_trap_o)
+  else $error("rds_wrback: filtered record reported as unscreened or trapped");
+
+  c_done_filtered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rst_n && done_valid_o && done_filtered_o && !done_err_o);
+
+  c_done_screened_trap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rst_n && done_valid_o && done_screened_o && done_trap_o && !done_err_o);
+
 endmodule
 
 bind rds_wrback rds_wrback_chk u_rds_wrback_chk (
@@ -560,5 +601,8 @@ bind rds_wrback rds_wrback_chk u_rds_wrback_chk (
     .cpl_take_drop   (u_cpl.take_drop),
     .cpl_path_drop   (u_cpl.path_drop),
     .cpl_chosen      (u_cpl.chosen),
-    .cpl_ctx_reg     (u_cpl.ctx_reg)
+    .cpl_ctx_reg     (u_cpl.ctx_reg),
+    .cpl_res_i       (cpl_res_i),
+    .done_screened_o (done_screened_o),
+    .done_filtered_o (done_filtered_o)
 );

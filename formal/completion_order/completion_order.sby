@@ -36,7 +36,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -I . rds_defs.vh rds_qmgr_queue.v rds_trap.v rds_completion_order_prop.sv --top rds_completion_order_prop
+read_slang -I . rds_defs.vh rds_qmgr_queue.v rds_qmgr_marks.v rds_trap.v rds_completion_order_prop.sv --top rds_completion_order_prop
 prep -top rds_completion_order_prop
 # Flatten, so that the trap registers of the other fifteen queues are dropped
 flatten
@@ -45,5 +45,6 @@ opt_clean
 [files]
 ../../rtl/rds_defs.vh
 ../../rtl/rds_qmgr_queue.v
+../../rtl/rds_qmgr_marks.v
 ../../rtl/rds_trap.v
 rds_completion_order_prop.sv

@@ -82,13 +82,13 @@ script_traps: abc bmc3
 cover_traps: smtbmc yices
 
 [script]
-bmc: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-script: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-cover: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-drain: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G CHECK_DISPATCH=0 -G CHECK_DRAIN=0 -G CHECK_RETURN=0 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-bmc_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-script_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-cover_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+bmc: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+script: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+cover: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+drain: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G CHECK_DISPATCH=0 -G CHECK_DRAIN=0 -G CHECK_RETURN=0 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+bmc_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+script_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+cover_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 prep -top rds_reconf_dispatch_prop
 flatten
 memory_map
@@ -113,6 +113,7 @@ opt -fast
 ../../rtl/rds_qmgr_regs.v
 ../../rtl/rds_qmgr_queue.v
 ../../rtl/rds_qmgr_pick.v
+../../rtl/rds_qmgr_marks.v
 ../../rtl/rds_qmgr.v
 ../../rtl/rds_trap.v
 rds_reconf_dispatch_prop.sv
