@@ -13,11 +13,20 @@
 # after an OKAY completion of that number which no squash has covered since.
 # A squash here is any of three: a halt on a trap, a halt on a failed
 # completion record, or a squash-back. The sequence number is free and held.
+# The screening marks unit (rds_qmgr_marks) is read with the queue, and the
+# SCREENED and FILTERED bits of each completion are free too, a filtered one
+# being screened and untrapped. A third property is that the cycle after the
+# watched record is made visible, its marks are those of the completion that
+# made it visible: the one in its turn, or the trap completion kept as the
+# queue's early record.
 #
 # Task prove is k-induction at depth 4, which is unbounded. Task bmc also runs
 # the first 24 cycles from reset. Task cover reaches, within 16 cycles, a
 # squash of the watched record by each of the three causes alone, the record
-# made visible again after each, and an early trap record made visible.
+# made visible again after each, an early trap record made visible, a
+# filtered completion made visible, a screened early record made visible, and
+# a filtered record made visible before a squash of the watched record, and a
+# filtered completion whose record fires the coalesced interrupt.
 
 [tasks]
 prove

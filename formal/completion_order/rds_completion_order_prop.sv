@@ -43,7 +43,9 @@ module rds_completion_order_prop (
     input logic                                      done_last_ok_i,
     input logic [                   `RDS_DIAG_W-1:0] done_last_d_i,
     input logic [                  `RDS_SCORE_W-1:0] done_score_i,
-    input logic [                    `RDS_IDX_W-1:0] done_index_i
+    input logic [                    `RDS_IDX_W-1:0] done_index_i,
+    input logic                                      done_screened_i,
+    input logic                                      done_filtered_i
 );
 
   localparam int IDX_W = `RDS_IDX_W;
@@ -140,6 +142,28 @@ module rds_completion_order_prop (
       .ignored_o        (ignored_o)
   );
 
+  // Screening marks of the records made visible, with queue 0 alone
+  logic [QUEUES-1:0] marks_screened;
+  logic [QUEUES-1:0] marks_filtered;
+
+  rds_qmgr_marks u_marks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .done_valid_i   (done_valid_i),
+      .done_queue_i   ({`RDS_QUEUE_W{1'b0}}),
+      .done_seq_i     (done_seq_i),
+      .done_err_i     (done_err_i),
+      .done_trap_i    (done_trap_i),
+      .done_screened_i(done_screened_i),
+      .done_filtered_i(done_filtered_i),
+      .cpl_prod_i     ({{((QUEUES - 1) * IDX_W) {1'b0}}, cpl_prod_o}),
+      .squash_i       ({{(QUEUES - 1) {1'b0}}, squash_o}),
+      .squash_seq_i   ({{((QUEUES - 1) * IDX_W) {1'b0}}, squash_seq_o}),
+      .visible_i      ({{(QUEUES - 1) {1'b0}}, visible_o}),
+      .screened_o     (marks_screened),
+      .filtered_o     (marks_filtered)
+  );
+
   // The other queues of the trap unit stay idle
   rds_trap u_trap (
       .clk              (clk),
@@ -192,6 +216,11 @@ module rds_completion_order_prop (
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // A filtered record is screened and never traps
+  always_comb begin
+    if (done_valid_i && done_filtered_i) assume (done_screened_i && !done_trap_i);
   end
 
   // One sequence number, chosen freely at the start and then held
@@ -248,6 +277,42 @@ module rds_completion_order_prop (
     end
   end
 
+  // The watched record is marked as the completion that made it visible
+  // That is the completion that arrives in its turn, or the trap completion
+  // that the queue kept as its early record. The marks follow a cycle later.
+  wire watched_now = watched_ok && (done_seq_i == cpl_prod);
+  logic kept_screened;
+  logic filtered_seen;
+  logic marks_due;
+  logic marks_screened_due;
+  logic marks_filtered_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_screened <= 1'b0;
+      filtered_seen <= 1'b0;
+      marks_due <= 1'b0;
+    end else begin
+      if (watched_ok && done_trap_i && !watched_now) begin
+        kept_screened <= done_screened_i;
+      end
+      filtered_seen <= filtered_seen || (watched_now && visible_o && done_filtered_i);
+      marks_due <= (cpl_prod == watched) && visible_o && !irq_clear_o;
+    end
+    marks_screened_due <= watched_now ? done_screened_i : kept_screened;
+    marks_filtered_due <= watched_now && done_filtered_i;
+  end
+
+  always_comb begin
+    if (rst_n && marks_due) begin
+      assert (marks_screened[0] == marks_screened_due);
+      assert (marks_filtered[0] == marks_filtered_due);
+    end
+    if (rst_n) begin
+      assert (marks_screened[QUEUES-1:1] == '0 && marks_filtered[QUEUES-1:1] == '0);
+    end
+  end
+
   // Halts on a trap, on a failed record, and squash-backs reach the watched record
   // The queue takes a halt one cycle after the trap unit, together with the
   // halting state, so the failed flag and the squash of the cycle before tell
@@ -288,13 +353,19 @@ module rds_completion_order_prop (
       cover (watched_visible && squash_seen && back_seen);
       cover (watched_visible && squash_seen && failed_seen);
       cover (watched_visible && dut.early_valid_reg && (dut.early_seq_reg == watched));
+      cover (watched_visible && done_filtered_i && watched_now);
+      cover (watched_visible && marks_screened[0] && !watched_now);
+      cover (filtered_seen && squash_seen);
+      cover (watched_visible && watched_now && done_filtered_i && irq_set_o);
     end
   end
 
-  // Strengthen the induction: an early trap record stands for an OKAY
+  // Strengthen the induction: an early trap record stands for an OKAY, and
+  // its screened mark is kept
   always_comb begin
     if (started && rst_n && dut.early_valid_reg && (dut.early_seq_reg == watched)) begin
       assert (ok_seen);
+      assert (u_marks.early_screened_next[0] == kept_screened);
     end
   end
 

@@ -12,7 +12,8 @@ module rds_reconf_dispatch_prop #(
     parameter bit CHECK_DISPATCH = 1'b1,
     parameter bit CHECK_DRAIN = 1'b1,
     parameter bit CHECK_SWITCH = 1'b1,
-    parameter bit CHECK_RETURN = 1'b1
+    parameter bit CHECK_RETURN = 1'b1,
+    parameter bit CHECK_STATS = 1'b1
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -27,6 +28,9 @@ module rds_reconf_dispatch_prop #(
     input logic [ `RDS_NUM_ARRAYS-1:0] answer_go,
     input logic [ `RDS_NUM_ARRAYS-1:0] start_go,
     input logic [ `RDS_NUM_ARRAYS-1:0] end_go,
+    // Screening of the slot's job: filtered instead of run, or screened and run
+    input logic [ `RDS_NUM_ARRAYS-1:0] filter_go,
+    input logic [ `RDS_NUM_ARRAYS-1:0] screen_go,
     // Traps of running jobs and failed completion records
     input logic [ `RDS_NUM_ARRAYS-1:0] trap_go,
     input logic                        record_fail
@@ -74,6 +78,8 @@ module rds_reconf_dispatch_prop #(
   logic [IDX_W-1:0] done_index;
   logic done_trap;
   logic done_err;
+  logic done_screened;
+  logic done_filtered;
   logic [2*ARRAYS-1:0] commit_valid;
   logic [2*ARRAYS*QW-1:0] commit_queue;
   logic [2*ARRAYS*IDX_W-1:0] commit_seq;
@@ -114,7 +120,7 @@ module rds_reconf_dispatch_prop #(
   logic [`RDS_AXIL_DATA_W-1:0] unused_stat_traps;
   logic [QUEUES*`RDS_QBASE_W-1:0] unused_cpl_base;
   logic [QUEUES*`RDS_QRING_LOG2_W-1:0] unused_cpl_size;
-  logic [QUEUES*IDX_W-1:0] unused_cpl_prod;
+  logic [QUEUES*IDX_W-1:0] cpl_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rds_qmgr u_qmgr (
@@ -175,6 +181,8 @@ module rds_reconf_dispatch_prop #(
       .done_seq_i       (done_seq),
       .done_err_i       (done_err),
       .done_trap_i      (done_trap),
+      .done_screened_i  (done_screened),
+      .done_filtered_i  (done_filtered),
       .halt_i           (halt),
       .halt_index_i     (halt_index),
       .halt_seq_i       (halt_seq),
@@ -192,7 +200,7 @@ module rds_reconf_dispatch_prop #(
       .clear_o          (queue_clear),
       .cpl_base_o       (unused_cpl_base),
       .cpl_size_o       (unused_cpl_size),
-      .cpl_prod_o       (unused_cpl_prod),
+      .cpl_prod_o       (cpl_prod),
       .squash_o         (squash),
       .squash_seq_o     (squash_seq),
       .part_next_o      (part_next),
@@ -422,6 +430,9 @@ module rds_reconf_dispatch_prop #(
   logic [IDX_W-1:0] leave_seq_reg[SOURCES];
   logic [IDX_W-1:0] leave_index_reg[SOURCES];
   logic [SOURCES-1:0] leave_trap_reg;
+  logic [SOURCES-1:0] leave_screened_reg;
+  logic [SOURCES-1:0] leave_filtered_reg;
+  logic [ARRAYS-1:0] run_screened_reg;
   logic [ARRAYS-1:0] start_reg;
   logic [QW-1:0] start_queue_reg[ARRAYS];
   logic [IDX_W-1:0] start_seq_reg[ARRAYS];
@@ -436,6 +447,7 @@ module rds_reconf_dispatch_prop #(
   logic [ARRAYS-1:0] fits;
   logic [ARRAYS-1:0] leads;
   logic [ARRAYS-1:0] start;
+  logic [ARRAYS-1:0] filter;
   logic [ARRAYS-1:0] cut;
   logic [ARRAYS-1:0] finish;
   logic [SOURCES-1:0] serve;
@@ -453,6 +465,9 @@ module rds_reconf_dispatch_prop #(
       leads[a] = group_leader(feed, a) == 2'(a);
       fits[a] = leads[a] && (slot_band_reg[a] == group_band(feed, a));
       start[a] = slot_reg[a] && !slot_squash_reg[a] && fits[a] && !run_reg[a] && start_go[a];
+
+      // A filtered job starts and completes at once, behind the job before it
+      filter[a] = start[a] && filter_go[a] && !leave_reg[a];
       cut[a] = slot_reg[a] && slot_squash_reg[a] && !leave_reg[ARRAYS+a];
       trap[a] = TRAPS && trap_go[a] && !run_squash_reg[a];
       finish[a] = run_reg[a] && !leave_reg[a] &&
@@ -486,6 +501,8 @@ module rds_reconf_dispatch_prop #(
     done_index = '0;
     done_trap = 1'b0;
     done_err = 1'b0;
+    done_screened = 1'b0;
+    done_filtered = 1'b0;
     for (int s = SOURCES - 1; s >= 0; s--) begin
       if (leave_reg[s]) begin
         serve = SOURCES'(1) << s;
@@ -494,6 +511,8 @@ module rds_reconf_dispatch_prop #(
         done_seq = leave_seq_reg[s];
         done_index = leave_index_reg[s];
         done_trap = leave_trap_reg[s];
+        done_screened = leave_screened_reg[s];
+        done_filtered = leave_filtered_reg[s];
         done_err = TRAPS && record_fail && (s < ARRAYS);
       end
     end
@@ -547,7 +566,18 @@ module rds_reconf_dispatch_prop #(
         slot_squash_reg[a] <= slot_reg[a] && covers(slot_queue_reg[a], slot_seq_reg[a]);
 
         // Start the slot's job, or drop it once squashed
-        if (start[a]) begin
+        if (filter[a]) begin
+          slot_reg[a] <= 1'b0;
+          leave_reg[a] <= 1'b1;
+          leave_queue_reg[a] <= slot_queue_reg[a];
+          leave_seq_reg[a] <= slot_seq_reg[a];
+          leave_index_reg[a] <= slot_index_reg[a];
+          leave_trap_reg[a] <= 1'b0;
+          leave_screened_reg[a] <= 1'b1;
+          leave_filtered_reg[a] <= 1'b1;
+          start_queue_reg[a] <= slot_queue_reg[a];
+          start_seq_reg[a] <= slot_seq_reg[a];
+        end else if (start[a]) begin
           slot_reg[a] <= 1'b0;
           run_reg[a] <= 1'b1;
           run_queue_reg[a] <= slot_queue_reg[a];
@@ -555,6 +585,7 @@ module rds_reconf_dispatch_prop #(
           run_index_reg[a] <= slot_index_reg[a];
           run_arrays_reg[a] <= group_arrays(feed, a);
           run_age_reg[a] <= '0;
+          run_screened_reg[a] <= screen_go[a];
           start_queue_reg[a] <= slot_queue_reg[a];
           start_seq_reg[a] <= slot_seq_reg[a];
         end else if (cut[a]) begin
@@ -564,6 +595,8 @@ module rds_reconf_dispatch_prop #(
           leave_seq_reg[ARRAYS+a] <= slot_seq_reg[a];
           leave_index_reg[ARRAYS+a] <= slot_index_reg[a];
           leave_trap_reg[ARRAYS+a] <= 1'b0;
+          leave_screened_reg[ARRAYS+a] <= 1'b0;
+          leave_filtered_reg[ARRAYS+a] <= 1'b0;
         end
 
         // Run the pass and walk, aborted by a squash
@@ -576,6 +609,8 @@ module rds_reconf_dispatch_prop #(
           leave_seq_reg[a] <= run_seq_reg[a];
           leave_index_reg[a] <= run_index_reg[a];
           leave_trap_reg[a] <= trap[a];
+          leave_screened_reg[a] <= run_screened_reg[a];
+          leave_filtered_reg[a] <= 1'b0;
         end
       end
     end
@@ -764,6 +799,36 @@ module rds_reconf_dispatch_prop #(
     end
   end
 
+  // A filtered record made visible adds one to STAT_FILTERED, two cycles on
+  // It is visible when its OKAY completion arrives in its turn and no squash
+  // covers it, and the marks and the counter each take a cycle.
+  wire filtered_shown = done_valid && done_filtered && !done_err && !covers(done_queue, done_seq) &&
+      (done_seq == cpl_prod[done_queue*IDX_W+:IDX_W]);
+  logic [1:0] filtered_shown_past;
+  logic [31:0] stat_filtered_past;
+  logic [1:0] stat_valid_past;
+  logic filtered_visible_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filtered_shown_past <= '0;
+      stat_valid_past <= '0;
+      filtered_visible_seen <= 1'b0;
+    end else begin
+      filtered_shown_past <= {filtered_shown_past[0], filtered_shown};
+      stat_valid_past <= {stat_valid_past[0], 1'b1};
+      if (filtered_shown) filtered_visible_seen <= 1'b1;
+    end
+    stat_filtered_past <= u_qmgr.u_regs.stat_filtered_reg;
+  end
+
+  always_comb begin
+    if (CHECK_STATS && started && rst_n && (stat_valid_past == 2'b11)) begin
+      assert (u_qmgr.u_regs.stat_filtered_reg ==
+              stat_filtered_past + 32'(filtered_shown_past[1]));
+    end
+  end
+
   // Cases the properties guard
   always_comb begin
     if (started && rst_n) begin
@@ -773,6 +838,8 @@ module rds_reconf_dispatch_prop #(
       cover (pending && ((~array_idle & affected) != '0));
       cover (pending_past && !pending);
       cover (pending_past && !pending && pass_in_drain);
+      cover (filtered_shown);
+      cover (filtered_visible_seen && (u_qmgr.u_regs.stat_filtered_reg != '0) && pending);
       if (TRAPS) begin
         cover (pending && (halt != '0));
         cover (halt_seen && back_due && queue_take);

@@ -11,8 +11,11 @@
 #
 # A model of the four group leaders stands in for the feeders, cores and
 # traceback engines (see the harness). A pass and walk ends within
-# PASS_CYCLES (4) cycles. The harness reads one internal signal, PENDING, the
-# pending_o port of rds_reconf.
+# PASS_CYCLES (4) cycles. A job that could start may instead be filtered by
+# screening: it starts and completes at once as a screened, filtered record,
+# once the completion of the job before it on that leader has left. A job that
+# runs may be screened. The harness reads PENDING, the pending_o port of
+# rds_reconf, and STAT_FILTERED.
 #
 # One job (queue, sequence number) is chosen freely and held. The properties:
 #   - the job is offered to a leader only when no leader holds a copy of it
@@ -26,8 +29,11 @@
 #   - from the third cycle of PENDING, no job starts on an affected array
 #     found idle with no job waiting two cycles in a row, and once every
 #     affected array has been so, none is busy again until the switch
+#   - STAT_FILTERED adds one, two cycles on, for each filtered completion
+#     made visible (an OKAY completion in its turn that no squash covers), and
+#     is otherwise unchanged
 #
-# Task bmc checks all six with every input free. Task script checks them
+# Task bmc checks all seven with every input free. Task script checks them
 # over a scripted run: queue 0, the block and queue 1 are set up in the first
 # ten cycles, later writes are PARTITION, and DESC_PROD and CPL_CONS below 4,
 # the leaders take, answer and start at once, every pass runs its full length
@@ -36,14 +42,16 @@
 # its squash-back or park first comes at step 26, the last step of task bmc
 # (depth 27 counts steps 0 to 26). Task drain proves the fourth property with
 # PDR, every input free. With the sixth property as well PDR had not finished
-# after 4 minutes, so task drain leaves it out.
+# after 4 minutes, so task drain leaves it out, and the count of
+# STAT_FILTERED too. Task cover also reaches a filtered record made visible,
+# and a change pending after one was made visible.
 #
 # The tasks named _traps add the trap unit (rds_trap) and steering. A running
 # job may end on a trap in any cycle, which the pass commits to the trap unit
 # as its result is taken, and the completion record of any pass may fail to
 # write. The trap unit's halts, roll-backs and squashes reach the queues, and
 # register writes may also be STEER and the queue commands RESUME and SKIP
-# (never RESET). Dispatch traps are left out. Task bmc_traps checks all six
+# (never RESET). Dispatch traps are left out. Task bmc_traps checks all seven
 # properties with every input free, task script_traps over the scripted run
 # with STEER and queue commands among the later writes, and task cover_traps
 # reaches a halt during a change and a new offer after a halt.
@@ -85,7 +93,7 @@ cover_traps: smtbmc yices
 bmc: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 script: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 cover: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
-drain: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G CHECK_DISPATCH=0 -G CHECK_DRAIN=0 -G CHECK_RETURN=0 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
+drain: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G CHECK_DISPATCH=0 -G CHECK_DRAIN=0 -G CHECK_RETURN=0 -G CHECK_STATS=0 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 bmc_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 script_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
 cover_traps: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -G SCRIPT=1 -G TRAPS=1 -G STEER=1 -I . rds_defs.vh rds_reconf.v rds_qmgr_regs.v rds_qmgr_queue.v rds_qmgr_pick.v rds_qmgr_marks.v rds_qmgr.v rds_trap.v rds_reconf_dispatch_prop.sv --top rds_reconf_dispatch_prop
