@@ -287,8 +287,8 @@ module tb_rdma #(
     end
   end
 
-  // Screening monitor: the meter, the reads in flight, fairness, and the IDs
-  // that the other requesters still get
+  // Watch the screening meter, its reads in flight, its fairness and the IDs
+  // left to the other requesters
   bit screen_id[IDS];
   int screen_flight = 0;
   int other_flight = 0;
