@@ -40,6 +40,15 @@ Levels
        requesters against an AXI slave with random latency, out-of-order
        returns, 80% ready and injected errors; order per requester, data,
        error marks and bandwidth at 200-cycle latency.
+       ``rdma_screen_full``, ``rdma_screen_mixed``: the block's 13
+       requesters with the four screening requesters always asking, in
+       256-byte bursts at 300-cycle latency and in random bursts of 16 to
+       1,024 bytes with errors. The testbench keeps its own token bucket
+       and count of screening reads in flight, fails when either limit is
+       passed or never reached, when the four get bursts that differ by more
+       than 2 plus a tenth while all four wait, or when, at full streaming
+       load, the other requesters never hold 10 IDs beside 6 screening
+       reads.
    * - Alignment core
      - ``core_random_64``, ``core_random_128``, ``core_random_256``,
        ``core_directed``, ``core_reset_mid``, ``core_random_init``: jobs
@@ -975,7 +984,10 @@ Proofs
      - completions of one queue become visible in sequence order, and a
        record passes CPL_PROD only after an OKAY completion that no squash
        has covered since, with trap commits, job starts and squash-backs
-       free
+       free. The cycle after a record is made visible, its screening marks
+       (``rds_qmgr_marks``) are those of the completion that made it
+       visible, in its turn or kept as the early trap record, with the
+       SCREENED and FILTERED bits of completions free.
      - one queue and the trap unit at full size, k-induction at depth 4
        (unbounded), BMC to depth 24, and covers to depth 16
    * - ``trap_point_proof``, ``trap_point_cover``
@@ -994,7 +1006,9 @@ Proofs
        affected arrays run passes of at most 4 cycles ends its drain within
        6 cycles of PENDING being set. No job starts on an affected array
        found drained, and once the drain end is seen no affected array is
-       busy again until the switch.
+       busy again until the switch. STAT_FILTERED adds one for each
+       filtered record made visible, two cycles on. A leader may filter a
+       job that could start, which then starts and completes at once.
      - the queue manager with two queues from reset and a model of the group
        leaders, BMC to depth 27 with every input free and to depth 32 over a
        scripted run (bounded), and covers to depth 30
@@ -1003,7 +1017,7 @@ Proofs
      - the same harness with every input free, PDR (unbounded)
    * - ``reconf_dispatch_bmc_traps``, ``reconf_dispatch_script_traps``,
        ``reconf_dispatch_cover_traps``
-     - the same six properties with the trap unit's halts, roll-backs and
+     - the same seven properties with the trap unit's halts, roll-backs and
        squashes, queue commands and STEER writes
      - the same harness with the trap unit, BMC to depth 24 with every
        input free and to depth 32 over the scripted run (bounded), and covers
