@@ -66,7 +66,8 @@ module rds_top (
 
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer QUEUES = `RDS_NUM_QUEUES;
-  localparam integer REQUESTERS = 2 * ARRAYS + 1;
+  localparam integer SCREEN_FIRST = 2 * ARRAYS + 1;
+  localparam integer REQUESTERS = SCREEN_FIRST + ARRAYS;
   localparam integer COMMITS = 2 * ARRAYS;
   localparam integer TB_COMMIT = ARRAYS;
   localparam integer ADDR_W = `RDS_AXI_ADDR_W;
@@ -76,7 +77,8 @@ module rds_top (
   localparam integer SCORE_W = `RDS_SCORE_W;
   localparam integer GAPS_W = 4 * `RDS_GAP_W;
 
-  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a
+  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a,
+  // 9 + a the screening reads of feeder a
   wire [REQUESTERS-1:0] req_valid;
   wire [REQUESTERS-1:0] req_ready;
   wire [REQUESTERS*ADDR_W-1:0] req_addr;
@@ -206,6 +208,8 @@ module rds_top (
   wire [`RDS_DIAG_W-1:0] done_last_d;
   wire [SCORE_W-1:0] done_score;
   wire [IDX_W-1:0] done_index;
+  wire done_screened;
+  wire done_filtered;
   wire [QUEUES*`RDS_QBASE_W-1:0] cpl_base;
   wire [QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size;
   wire [QUEUES*IDX_W-1:0] cpl_prod;
@@ -307,6 +311,8 @@ module rds_top (
       .done_seq_i      (done_seq),
       .done_err_i      (done_err),
       .done_trap_i     (done_trap),
+      .done_screened_i (done_screened),
+      .done_filtered_i (done_filtered),
       .halt_i          (halt),
       .halt_index_i    (halt_index),
       .halt_seq_i      (halt_seq),
@@ -384,9 +390,24 @@ module rds_top (
       .stat_traps_o     (stat_traps)
   );
 
+  // Hold the screening requesters idle
+  assign req_valid[SCREEN_FIRST+:ARRAYS] = {ARRAYS{1'b0}};
+  assign req_addr[SCREEN_FIRST*ADDR_W+:ARRAYS*ADDR_W] = {(ARRAYS * ADDR_W) {1'b0}};
+  assign req_len[SCREEN_FIRST*LEN_W+:ARRAYS*LEN_W] = {(ARRAYS * LEN_W) {1'b0}};
+  assign rsp_ready[SCREEN_FIRST+:ARRAYS] = {ARRAYS{1'b1}};
+  wire unused_screen = ^{
+    req_ready[SCREEN_FIRST+:ARRAYS],
+    rsp_valid[SCREEN_FIRST+:ARRAYS],
+    rsp_data[SCREEN_FIRST*DATA_W+:ARRAYS*DATA_W],
+    rsp_err[SCREEN_FIRST+:ARRAYS],
+    rsp_last[SCREEN_FIRST+:ARRAYS]
+  };
+
   rds_rdma #(
-      .REQUESTERS(REQUESTERS),
-      .LEN_W     (LEN_W)
+      .REQUESTERS  (REQUESTERS),
+      .LEN_W       (LEN_W),
+      .SCREEN_FIRST(SCREEN_FIRST),
+      .SCREENERS   (ARRAYS)
   ) u_rdma (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -655,6 +676,8 @@ module rds_top (
       .done_last_d_o (done_last_d),
       .done_score_o  (done_score),
       .done_index_o  (done_index),
+      .done_screened_o(done_screened),
+      .done_filtered_o(done_filtered),
       .rel_valid_o   (rel_valid),
       .rel_set_o     (rel_set),
       .cells_valid_o (cells_valid),
