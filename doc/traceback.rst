@@ -317,20 +317,63 @@ engine remembers a squash for every job it holds, so a squash that shows for
 a single cycle is enough. A job commits at most one trap, and its commit is
 sent before its completion.
 
+Tile
+----
+
+Each array is hardened together with its own store as one tile
+(``rds_tile``), which holds the ``rds_array``, its ``rds_tbstore`` and the
+store's read window and return register. The 512-bit row write and the two
+rows of a read stay inside the tile. ``rds_core`` places the four tiles around
+the chain switch, and the block reaches each store only through its read
+requests and its registered window.
+
+Every port of the tile is registered at the tile edge, inside the tile or
+by a register of its own at the block level, except the ring links. The ring
+link is a wire from the last PE of one array to the first PE of the next,
+which the chain switch closes.
+
+====================  =========  ===========================================  ====================
+Group                 Direction  Signals                                      Register
+====================  =========  ===========================================  ====================
+Place in the group    in         ``band_i``, ``position_i``                   in the tile
+Command broadcast     in         ``cmd_i``, hold (``RDS_CMD_VALID``) and       in the array
+                                 write row (``RDS_CMD_TBA``) included
+Ring links            in, out    ``ring_i``, ``ring_o``                       none
+Edge scores           out        ``edge_o``                                   in the array
+Partial summaries     out        ``part_o``                                   in the array
+Anti-diagonals        out        ``dir_valid_o``, ``dir_d_o``                 in the array
+Read requests         in         ``rd_valid_i``, ``rd_addr0_i``,              in the tile
+                                 ``rd_addr1_i``, ``rd_two_i``, ``rd_base_i``
+Read window           out        ``rt_valid_o``, ``rt_bytes0_o``,             in the store
+                                 ``rt_bytes1_o``
+Idle                  out        ``idle_o``                                   in the tile
+====================  =========  ===========================================  ====================
+
+``dir_valid_o`` is the AND of two registers of the array's sample stage.
+
+``idle_o`` is high when the store has no read in flight and the tile's
+request register is empty. The tile registers it from the store's idle of the
+next cycle, so it reads exactly as the store and the request register do in
+that cycle.
+
+The place of the array in its group changes only while the group is idle, so
+the tile's register on ``band_i`` and ``position_i`` costs no cycle of work.
+A read pair reaches the store one cycle after the engine issues it, through
+the tile's request register, and its window goes back through the store's
+return register and the register of ``rds_tb`` that merges the group.
+
 Wrapper
 -------
 
-``rds_tb`` holds the four stores, allocation units and engines. It registers
-the partition in force and from it gives each store its band width and its
-position in the group. Each store takes the read requests of its group
-leader's engine through a register, and each leader's engine gets the ORed
-returns of its members through a register. The row writes go straight from
-each array to its own store.
+``rds_tb`` holds the four allocation units and engines. It registers the
+partition in force and from it finds each array's group leader. Each tile
+takes the read requests of its group leader's engine, and each leader's
+engine gets the ORed windows of its members through a register.
 
 Its port ``idle_o`` has one bit per array. The bit is high when the array's
-store has no read in flight, its allocation unit holds no rows and its
-engine holds no job. A partition change can wait for these bits on the
-arrays it affects.
+tile reads idle, its allocation unit holds no rows, its engine holds no job
+and no window is on its way to the engine. A partition change can wait for
+these bits on the arrays it affects.
 
 Reduced-depth build
 -------------------

@@ -27,9 +27,15 @@ module rds_core (
     output wire [     `RDS_NUM_ARRAYS*`RDS_RES_W-1:0] res_o,
     output wire [                `RDS_NUM_ARRAYS-1:0] dir_valid_o,
     output wire [    `RDS_NUM_ARRAYS*`RDS_DIAG_W-1:0] dir_d_o,
-    output wire [            `RDS_NUM_ARRAYS*512-1:0] dir_bytes_o,
-    output wire [                `RDS_NUM_ARRAYS-1:0] dir_we_o,
-    output wire [ `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] dir_addr_o,
+    input  wire [                `RDS_NUM_ARRAYS-1:0] rd_valid_i,
+    input  wire [ `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] rd_addr0_i,
+    input  wire [ `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] rd_addr1_i,
+    input  wire [                `RDS_NUM_ARRAYS-1:0] rd_two_i,
+    input  wire [             `RDS_NUM_ARRAYS*16-1:0] rd_base_i,
+    output wire [                `RDS_NUM_ARRAYS-1:0] rt_valid_o,
+    output wire [  `RDS_NUM_ARRAYS*`RDS_TB_WIN*8-1:0] rt_bytes0_o,
+    output wire [  `RDS_NUM_ARRAYS*`RDS_TB_WIN*8-1:0] rt_bytes1_o,
+    output wire [                `RDS_NUM_ARRAYS-1:0] tile_idle_o,
     output wire [                `RDS_NUM_ARRAYS-1:0] tbj_start_o,
     input  wire [                `RDS_NUM_ARRAYS-1:0] tbj_dir_i,
     input  wire [                `RDS_NUM_ARRAYS-1:0] tbj_block_i,
@@ -41,6 +47,7 @@ module rds_core (
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer RW = `RDS_RING_W;
   localparam integer AW = `RDS_TB_ADDR_W;
+  localparam integer WIN_W = `RDS_TB_WIN * 8;
 
   wire [ARRAYS-1:0] lead;
   wire [ARRAYS-1:0] ads_valid;
@@ -108,7 +115,7 @@ module rds_core (
   genvar a;
   generate
     for (a = 0; a < ARRAYS; a = a + 1) begin : g_array
-      rds_array u_array (
+      rds_tile u_tile (
           .clk        (clk),
           .rst_n      (rst_n),
           .band_i     (array_band[2*a+:2]),
@@ -120,9 +127,15 @@ module rds_core (
           .part_o     (array_part[a*`RDS_PRT_W+:`RDS_PRT_W]),
           .dir_valid_o(dir_valid_o[a]),
           .dir_d_o    (dir_d_o[a*`RDS_DIAG_W+:`RDS_DIAG_W]),
-          .dir_bytes_o(dir_bytes_o[a*512+:512]),
-          .dir_we_o   (dir_we_o[a]),
-          .dir_addr_o (dir_addr_o[a*AW+:AW])
+          .rd_valid_i (rd_valid_i[a]),
+          .rd_addr0_i (rd_addr0_i[a*AW+:AW]),
+          .rd_addr1_i (rd_addr1_i[a*AW+:AW]),
+          .rd_two_i   (rd_two_i[a]),
+          .rd_base_i  (rd_base_i[a*16+:16]),
+          .rt_valid_o (rt_valid_o[a]),
+          .rt_bytes0_o(rt_bytes0_o[a*WIN_W+:WIN_W]),
+          .rt_bytes1_o(rt_bytes1_o[a*WIN_W+:WIN_W]),
+          .idle_o     (tile_idle_o[a])
       );
 
       // Commit point and termination detail are for the trap unit

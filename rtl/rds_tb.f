@@ -1,7 +1,5 @@
 +incdir+rtl
-rtl/rds_ram_sp.v
 rtl/rds_ram_1r1w.v
-rtl/rds_tbstore.v
 rtl/rds_tballoc.v
 rtl/rds_tbwalk.v
 rtl/rds_tbpack.v

@@ -1,4 +1,4 @@
-// Traceback stores, allocation and engines
+// Traceback allocation and engines
 
 `include "rds_defs.vh"
 
@@ -7,10 +7,16 @@ module rds_tb (
     input  wire                                         rst_n,
     // Partition in force
     input  wire [                      `RDS_PART_W-1:0] part_i,
-    // Row writes from the arrays
-    input  wire [                  `RDS_NUM_ARRAYS-1:0] dir_we_i,
-    input  wire [   `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] dir_addr_i,
-    input  wire [              `RDS_NUM_ARRAYS*512-1:0] dir_bytes_i,
+    // Read pairs to the stores of the tiles, and their windows
+    output wire [                  `RDS_NUM_ARRAYS-1:0] rd_valid_o,
+    output wire [   `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] rd_addr0_o,
+    output wire [   `RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] rd_addr1_o,
+    output wire [                  `RDS_NUM_ARRAYS-1:0] rd_two_o,
+    output wire [               `RDS_NUM_ARRAYS*16-1:0] rd_base_o,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] rt_valid_i,
+    input  wire [    `RDS_NUM_ARRAYS*`RDS_TB_WIN*8-1:0] rt_bytes0_i,
+    input  wire [    `RDS_NUM_ARRAYS*`RDS_TB_WIN*8-1:0] rt_bytes1_i,
+    input  wire [                  `RDS_NUM_ARRAYS-1:0] tile_idle_i,
     // Allocation, per group leader
     input  wire [                  `RDS_NUM_ARRAYS-1:0] tbj_start_i,
     output wire [                  `RDS_NUM_ARRAYS-1:0] tbj_dir_o,
@@ -89,28 +95,20 @@ module rds_tb (
     end
   end
 
-  // Find each array's leader, position and band width
+  // Find each array's leader
   wire join01 = part_reg[`RDS_PART_JOIN01];
   wire join23 = part_reg[`RDS_PART_JOIN23];
   wire joinall = part_reg[`RDS_PART_JOINALL];
   reg [ARRAYS*2-1:0] leader;
-  reg [ARRAYS*2-1:0] pos;
-  reg [ARRAYS*2-1:0] band;
   integer a;
   always @(*) begin
     for (a = 0; a < ARRAYS; a = a + 1) begin
       if (joinall) begin
         leader[a*2+:2] = 2'd0;
-        pos[a*2+:2]    = a[1:0];
-        band[a*2+:2]   = `RDS_BAND_256;
       end else if (a < 2 ? join01 : join23) begin
         leader[a*2+:2] = {a[1], 1'b0};
-        pos[a*2+:2]    = {1'b0, a[0]};
-        band[a*2+:2]   = `RDS_BAND_128;
       end else begin
         leader[a*2+:2] = a[1:0];
-        pos[a*2+:2]    = 2'd0;
-        band[a*2+:2]   = `RDS_BAND_64;
       end
     end
   end
@@ -118,30 +116,31 @@ module rds_tb (
   // Engine read requests and store returns
   wire [ARRAYS-1:0] eng_rd_valid;
   wire [ARRAYS*REQ_W-1:0] eng_rd_req;
-  wire [ARRAYS-1:0] store_rt_valid;
-  wire [ARRAYS*WIN_W-1:0] store_rt_bytes0;
-  wire [ARRAYS*WIN_W-1:0] store_rt_bytes1;
-  wire [ARRAYS-1:0] store_idle;
+  wire [ARRAYS-1:0] store_rt_valid = rt_valid_i;
+  wire [ARRAYS*WIN_W-1:0] store_rt_bytes0 = rt_bytes0_i;
+  wire [ARRAYS*WIN_W-1:0] store_rt_bytes1 = rt_bytes1_i;
 
   // Route each store the requests of its leader
-  reg [ARRAYS-1:0] req_valid_reg;
-  reg [ARRAYS*REQ_W-1:0] req_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid_reg <= {ARRAYS{1'b0}};
-    end else begin
-      for (a = 0; a < ARRAYS; a = a + 1) begin
-        req_valid_reg[a] <= eng_rd_valid[leader[a*2+:2]];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
+  // Each tile registers its requests at its edge.
+  reg [ARRAYS-1:0] req_valid;
+  reg [ARRAYS*REQ_W-1:0] req;
+  always @(*) begin
     for (a = 0; a < ARRAYS; a = a + 1) begin
-      req_reg[a*REQ_W+:REQ_W] <= eng_rd_req[leader[a*2+:2]*REQ_W+:REQ_W];
+      req_valid[a] = eng_rd_valid[leader[a*2+:2]];
+      req[a*REQ_W+:REQ_W] = eng_rd_req[leader[a*2+:2]*REQ_W+:REQ_W];
     end
   end
+
+  genvar g;
+  generate
+    for (g = 0; g < ARRAYS; g = g + 1) begin : g_request
+      assign rd_valid_o[g] = req_valid[g];
+      assign rd_addr0_o[g*AW+:AW] = req[g*REQ_W+:AW];
+      assign rd_addr1_o[g*AW+:AW] = req[g*REQ_W+AW+:AW];
+      assign rd_two_o[g] = req[g*REQ_W+2*AW];
+      assign rd_base_o[g*16+:16] = req[g*REQ_W+2*AW+1+:16];
+    end
+  endgenerate
 
   // Merge the returns of each group for its leader
   reg [ARRAYS-1:0] rt_valid_reg;
@@ -180,11 +179,10 @@ module rds_tb (
     end
   end
 
-  // Build the store, allocation unit and engine of each array
+  // Build the allocation unit and engine of each array
   wire [ARRAYS-1:0] alloc_idle;
   wire [ARRAYS-1:0] engine_idle;
 
-  genvar g;
   generate
     for (g = 0; g < ARRAYS; g = g + 1) begin : g_arrays
       wire walk_dir;
@@ -195,28 +193,8 @@ module rds_tb (
       wire [AW-1:0] rd_addr1;
       wire rd_two;
       wire [15:0] rd_base;
-      wire [REQ_W-1:0] req = req_reg[g*REQ_W+:REQ_W];
 
       assign eng_rd_req[g*REQ_W+:REQ_W] = {rd_base, rd_two, rd_addr1, rd_addr0};
-
-      rds_tbstore u_store (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .band_i     (band[g*2+:2]),
-          .pos_i      (pos[g*2+:2]),
-          .wr_en_i    (dir_we_i[g]),
-          .wr_addr_i  (dir_addr_i[g*AW+:AW]),
-          .wr_bytes_i (dir_bytes_i[g*512+:512]),
-          .rd_valid_i (req_valid_reg[g]),
-          .rd_addr0_i (req[0+:AW]),
-          .rd_addr1_i (req[AW+:AW]),
-          .rd_two_i   (req[2*AW]),
-          .rd_base_i  (req[2*AW+1+:16]),
-          .rt_valid_o (store_rt_valid[g]),
-          .rt_bytes0_o(store_rt_bytes0[g*WIN_W+:WIN_W]),
-          .rt_bytes1_o(store_rt_bytes1[g*WIN_W+:WIN_W]),
-          .idle_o     (store_idle[g])
-      );
 
       rds_tballoc u_alloc (
           .clk          (clk),
@@ -293,6 +271,7 @@ module rds_tb (
   endgenerate
 
   // Report each array idle once its store, region and engine are empty
-  assign idle_o = store_idle & alloc_idle & engine_idle & ~req_valid_reg & ~rt_valid_reg;
+  // The tile's idle covers its store and its request register.
+  assign idle_o = tile_idle_i & alloc_idle & engine_idle & ~rt_valid_reg;
 
 endmodule

@@ -22,7 +22,8 @@ module rds_tbstore (
     output wire                      rt_valid_o,
     output wire [ `RDS_TB_WIN*8-1:0] rt_bytes0_o,
     output wire [ `RDS_TB_WIN*8-1:0] rt_bytes1_o,
-    output wire                      idle_o
+    output wire                      idle_o,
+    output wire                      idle_next_o
 );
 
   localparam integer AW = `RDS_TB_ADDR_W;
@@ -286,6 +287,11 @@ module rds_tbstore (
   assign rt_bytes0_o = rt_bytes0_reg;
   assign rt_bytes1_o = rt_bytes1_reg;
   assign idle_o = !queued && !s1_valid_reg && !rt_valid_reg;
+
+  // Find idle of the next cycle, for a register at the tile edge
+  wire [PTR_W-1:0] head_next = pop ? head_reg + PTR_ONE : head_reg;
+  wire [PTR_W-1:0] tail_next = push ? tail_reg + PTR_ONE : tail_reg;
+  assign idle_next_o = (head_next == tail_next) && !issue && !s1_valid_reg;
 
   // The window pattern repeats every 256 query rows, and each bank holds
   // rows of one parity only

@@ -5,6 +5,8 @@ rtl/rds_fifo.v
 rtl/rds_pe.v
 rtl/rds_max4.v
 rtl/rds_array.v
+rtl/rds_tbstore.v
+rtl/rds_tile.v
 rtl/rds_seq.v
 rtl/rds_merge.v
 rtl/rds_chain.v
@@ -17,7 +19,6 @@ rtl/rds_feeder_slots.v
 rtl/rds_feeder_dispatch.v
 rtl/rds_feeder.v
 rtl/rds_profile.v
-rtl/rds_tbstore.v
 rtl/rds_tballoc.v
 rtl/rds_tbwalk.v
 rtl/rds_tbpack.v

@@ -145,16 +145,22 @@ module rds_top (
   wire [ARRAYS*`RDS_RES_W-1:0] res;
   wire [ARRAYS-1:0] flush;
 
-  // Direction bytes and the traceback store
-  // A row's address stands for its anti-diagonal, so the store needs no
-  // anti-diagonal number.
+  // Anti-diagonals computed, and the stores of the tiles
+  // A row's address stands for its anti-diagonal, so the engines need no
+  // anti-diagonal number from the tiles.
   wire [ARRAYS-1:0] dir_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ARRAYS*`RDS_DIAG_W-1:0] dir_d;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ARRAYS*512-1:0] dir_bytes;
-  wire [ARRAYS-1:0] dir_we;
-  wire [ARRAYS*`RDS_TB_ADDR_W-1:0] dir_addr;
+  wire [ARRAYS-1:0] tb_rd_valid;
+  wire [ARRAYS*`RDS_TB_ADDR_W-1:0] tb_rd_addr0;
+  wire [ARRAYS*`RDS_TB_ADDR_W-1:0] tb_rd_addr1;
+  wire [ARRAYS-1:0] tb_rd_two;
+  wire [ARRAYS*16-1:0] tb_rd_base;
+  wire [ARRAYS-1:0] tb_rt_valid;
+  wire [ARRAYS*`RDS_TB_WIN*8-1:0] tb_rt_bytes0;
+  wire [ARRAYS*`RDS_TB_WIN*8-1:0] tb_rt_bytes1;
+  wire [ARRAYS-1:0] tile_idle;
   wire [ARRAYS-1:0] tbj_start;
   wire [ARRAYS-1:0] tbj_dir;
   wire [ARRAYS-1:0] tbj_block;
@@ -548,9 +554,15 @@ module rds_top (
       .res_o      (res),
       .dir_valid_o(dir_valid),
       .dir_d_o    (dir_d),
-      .dir_bytes_o(dir_bytes),
-      .dir_we_o   (dir_we),
-      .dir_addr_o (dir_addr),
+      .rd_valid_i (tb_rd_valid),
+      .rd_addr0_i (tb_rd_addr0),
+      .rd_addr1_i (tb_rd_addr1),
+      .rd_two_i   (tb_rd_two),
+      .rd_base_i  (tb_rd_base),
+      .rt_valid_o (tb_rt_valid),
+      .rt_bytes0_o(tb_rt_bytes0),
+      .rt_bytes1_o(tb_rt_bytes1),
+      .tile_idle_o(tile_idle),
       .tbj_start_o(tbj_start),
       .tbj_dir_i  (tbj_dir),
       .tbj_block_i(tbj_block),
@@ -567,9 +579,15 @@ module rds_top (
       .clk             (clk),
       .rst_n           (rst_n),
       .part_i          (part_next),
-      .dir_we_i        (dir_we),
-      .dir_addr_i      (dir_addr),
-      .dir_bytes_i     (dir_bytes),
+      .rd_valid_o      (tb_rd_valid),
+      .rd_addr0_o      (tb_rd_addr0),
+      .rd_addr1_o      (tb_rd_addr1),
+      .rd_two_o        (tb_rd_two),
+      .rd_base_o       (tb_rd_base),
+      .rt_valid_i      (tb_rt_valid),
+      .rt_bytes0_i     (tb_rt_bytes0),
+      .rt_bytes1_i     (tb_rt_bytes1),
+      .tile_idle_i     (tile_idle),
       .tbj_start_i     (tbj_start),
       .tbj_dir_o       (tbj_dir),
       .tbj_block_o     (tbj_block),

@@ -189,8 +189,6 @@ endmodule
 module rds_tbroute_chk (
     input logic                                      clk,
     input logic                                      rst_n,
-    input logic [               `RDS_NUM_ARRAYS-1:0] dir_we_i,
-    input logic [`RDS_NUM_ARRAYS*`RDS_TB_ADDR_W-1:0] dir_addr_i,
     input logic [             `RDS_NUM_ARRAYS*2-1:0] leader,
     input logic [               `RDS_NUM_ARRAYS-1:0] eng_rd_valid,
     input logic [               `RDS_NUM_ARRAYS-1:0] store_rt_valid,
@@ -198,7 +196,6 @@ module rds_tbroute_chk (
 );
 
   localparam int ARRAYS = `RDS_NUM_ARRAYS;
-  localparam int AW = `RDS_TB_ADDR_W;
   localparam int CREDITS = `RDS_TB_RD_CREDITS;
 
   // Reads of each engine without a return
@@ -211,13 +208,13 @@ module rds_tbroute_chk (
   end
 
   // Compare every pair of arrays in one group
-  logic split_write;
+  // The rows that the members write come with their leader's command, which
+  // rds_chain_chk compares.
   logic split_return;
   logic over_credit;
   logic stray_return;
   logic follower_read;
   always_comb begin
-    split_write   = 1'b0;
     split_return  = 1'b0;
     over_credit   = 1'b0;
     stray_return  = 1'b0;
@@ -225,10 +222,6 @@ module rds_tbroute_chk (
     for (int a = 0; a < ARRAYS; a++) begin
       for (int b = 0; b < ARRAYS; b++) begin
         if (leader[a*2+:2] == leader[b*2+:2]) begin
-          if (dir_we_i[a] != dir_we_i[b] ||
-              (dir_we_i[a] && dir_addr_i[a*AW+:AW] != dir_addr_i[b*AW+:AW])) begin
-            split_write = 1'b1;
-          end
           if (store_rt_valid[a] != store_rt_valid[b]) split_return = 1'b1;
         end
       end
@@ -238,11 +231,7 @@ module rds_tbroute_chk (
     end
   end
 
-  // Members of a group write and return in lockstep
-  a_group_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !split_write)
-  else $error("rds_tb: members of one group write different rows");
-
+  // Members of a group return in lockstep
   a_group_returns :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !split_return)
   else $error("rds_tb: members of one group return in different cycles");
@@ -286,8 +275,6 @@ bind rds_tbstore rds_tbstore_chk u_rds_tbstore_chk (
 bind rds_tb rds_tbroute_chk u_rds_tbroute_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .dir_we_i      (dir_we_i),
-    .dir_addr_i    (dir_addr_i),
     .leader        (leader),
     .eng_rd_valid  (eng_rd_valid),
     .store_rt_valid(store_rt_valid),

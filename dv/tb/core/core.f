@@ -1,4 +1,5 @@
 -f rtl/rds_core.f
+-f dv/models/models.f
 +incdir+rtl
 dv/checkers/rds_part_pkg.sv
 dv/checkers/rds_lane_pkg.sv

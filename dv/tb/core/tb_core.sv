@@ -87,9 +87,15 @@ module tb_core;
     .res_o(res_bus),
     .dir_valid_o(dir_valid),
     .dir_d_o(dir_d),
-    .dir_bytes_o(dir_bytes),
-    .dir_we_o(dir_we),
-    .dir_addr_o(dir_addr),
+    .rd_valid_i('0),
+    .rd_addr0_i('0),
+    .rd_addr1_i('0),
+    .rd_two_i('0),
+    .rd_base_i('0),
+    .rt_valid_o(),
+    .rt_bytes0_o(),
+    .rt_bytes1_o(),
+    .tile_idle_o(),
     .tbj_start_o(tbj_start),
     .tbj_dir_i(tbj_dir),
     .tbj_block_i(tbj_block),
@@ -97,6 +103,14 @@ module tb_core;
     .tbw_d_o(tbw_d),
     .tbw_hold_i(tbw_hold)
   );
+
+  // Watch the row writes of each array inside its tile, since the tile keeps
+  // them from the core's ports
+  for (genvar a = 0; a < ARRAYS; a++) begin : g_rows
+    assign dir_bytes[a*BEAT_W+:BEAT_W] = dut.g_array[a].u_tile.dir_bytes;
+    assign dir_we[a] = dut.g_array[a].u_tile.dir_we;
+    assign dir_addr[a*AW+:AW] = dut.g_array[a].u_tile.dir_addr;
+  end
 
   // Run settings
   string test_name;
