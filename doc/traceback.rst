@@ -362,6 +362,14 @@ A read pair reaches the store one cycle after the engine issues it, through
 the tile's request register, and its window goes back through the store's
 return register and the register of ``rds_tb`` that merges the group.
 
+A signal that goes to several tiles leaves its source from one register for
+each tile, so no net of the block drives two tiles. Each array takes its
+command from its own copy of the leading sequencer's command register (four
+copies in sequencer 0, two in sequencer 2), and its band width and position
+from registers of its own in the chain switch, which follow the partition in
+the same cycle as the switch does. Each tile's read request passes only the
+leader select of ``rds_tb`` before the tile's request register.
+
 Wrapper
 -------
 

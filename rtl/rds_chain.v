@@ -78,7 +78,10 @@ module rds_chain (
   wire [4*ARRAYS-1:0] member = {member3, member2, member1, member0};
 
   // Sequencers
-  wire [ARRAYS*CW-1:0] seq_cmd;
+  // Leader 0 can lead all four arrays and leader 2 two, so they keep that
+  // many copies of their command.
+  localparam integer COPIES = 8;
+  wire [COPIES*CW-1:0] seq_cmd;
   wire [ARRAYS*4*`RDS_COORD_W-1:0] seq_size_store;
   wire [ARRAYS-1:0] seq_idle;
   wire [ARRAYS-1:0] steer_valid;
@@ -91,7 +94,12 @@ module rds_chain (
   genvar s;
   generate
     for (s = 0; s < ARRAYS; s = s + 1) begin : g_leader
-      rds_seq u_seq (
+      localparam integer SEQ_COPIES = (s == 0) ? 4 : ((s == 2) ? 2 : 1);
+      localparam integer FIRST_COPY = (s == 0) ? 0 : ((s == 1) ? 4 : ((s == 2) ? 5 : 7));
+
+      rds_seq #(
+          .COPIES(SEQ_COPIES)
+      ) u_seq (
           .clk          (clk),
           .rst_n        (rst_n),
           .lead_i       (lead[s]),
@@ -125,7 +133,7 @@ module rds_chain (
           .tbw_req_o    (tbw_req_o[s]),
           .tbw_d_o      (tbw_d_o[s*`RDS_DIAG_W+:`RDS_DIAG_W]),
           .flush_o      (flush_o[s]),
-          .cmd_o        (seq_cmd[s*CW+:CW]),
+          .cmd_o        (seq_cmd[FIRST_COPY*CW+:SEQ_COPIES*CW]),
           .size_store_o (seq_size_store[s*4*`RDS_COORD_W+:4*`RDS_COORD_W]),
           .idle_o       (seq_idle[s])
       );
@@ -155,23 +163,50 @@ module rds_chain (
   // Tell the maximum unit of each accepted job
   assign maxz_job_o = job_i;
 
-  // Broadcast each leader's command to its group
-  wire [CW-1:0] cmd0 = seq_cmd[0*CW+:CW];
-  wire [CW-1:0] cmd1 = seq_cmd[1*CW+:CW];
-  wire [CW-1:0] cmd2 = seq_cmd[2*CW+:CW];
-  wire [CW-1:0] cmd3 = seq_cmd[3*CW+:CW];
-  assign array_cmd_o[0*CW+:CW] = cmd0;
-  assign array_cmd_o[1*CW+:CW] = join01 ? cmd0 : cmd1;
-  assign array_cmd_o[2*CW+:CW] = join_all ? cmd0 : cmd2;
-  assign array_cmd_o[3*CW+:CW] = join_all ? cmd0 : (join23 ? cmd2 : cmd3);
+  // Broadcast each leader's command to its group, one copy for each array
+  wire [CW-1:0] cmd0_to0 = seq_cmd[0*CW+:CW];
+  wire [CW-1:0] cmd0_to1 = seq_cmd[1*CW+:CW];
+  wire [CW-1:0] cmd0_to2 = seq_cmd[2*CW+:CW];
+  wire [CW-1:0] cmd0_to3 = seq_cmd[3*CW+:CW];
+  wire [CW-1:0] cmd1_to1 = seq_cmd[4*CW+:CW];
+  wire [CW-1:0] cmd2_to2 = seq_cmd[5*CW+:CW];
+  wire [CW-1:0] cmd2_to3 = seq_cmd[6*CW+:CW];
+  wire [CW-1:0] cmd3_to3 = seq_cmd[7*CW+:CW];
+  assign array_cmd_o[0*CW+:CW] = cmd0_to0;
+  assign array_cmd_o[1*CW+:CW] = join01 ? cmd0_to1 : cmd1_to1;
+  assign array_cmd_o[2*CW+:CW] = join_all ? cmd0_to2 : cmd2_to2;
+  assign array_cmd_o[3*CW+:CW] = join_all ? cmd0_to3 : (join23 ? cmd2_to3 : cmd3_to3);
 
   // Width and position of each array in its group
-  wire [1:0] band_pair01 = join01 ? band0 : `RDS_BAND_64;
-  wire [1:0] band_pair23 = join_all ? `RDS_BAND_256 : band2;
-  assign array_band_o = {band_pair23, band_pair23, band_pair01, band0};
-  assign array_position_o = {
-    join_all ? 2'd3 : {1'b0, join23}, join_all ? 2'd2 : 2'd0, {1'b0, join01}, 2'd0
+  // They are registered from the incoming partition, in step with part_reg,
+  // with one register for each array. The copies carry keep, so that
+  // synthesis does not join those of arrays 2 and 3.
+  wire next_all = part_i[`RDS_PART_JOINALL];
+  wire next01 = part_i[`RDS_PART_JOIN01] || next_all;
+  wire next23 = part_i[`RDS_PART_JOIN23] || next_all;
+  wire [1:0] next_band0 = next_all ? `RDS_BAND_256 : (next01 ? `RDS_BAND_128 : `RDS_BAND_64);
+  wire [1:0] next_band2 = next23 ? `RDS_BAND_128 : `RDS_BAND_64;
+  wire [1:0] next_band01 = next01 ? next_band0 : `RDS_BAND_64;
+  wire [1:0] next_band23 = next_all ? `RDS_BAND_256 : next_band2;
+  wire [2*ARRAYS-1:0] band_next = {next_band23, next_band23, next_band01, next_band0};
+  wire [2*ARRAYS-1:0] position_next = {
+    next_all ? 2'd3 : {1'b0, next23}, next_all ? 2'd2 : 2'd0, {1'b0, next01}, 2'd0
   };
+
+  (* keep *) reg [2*ARRAYS-1:0] band_reg;
+  (* keep *) reg [2*ARRAYS-1:0] position_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      band_reg <= {ARRAYS{`RDS_BAND_64}};
+      position_reg <= {(2 * ARRAYS) {1'b0}};
+    end else begin
+      band_reg <= band_next;
+      position_reg <= position_next;
+    end
+  end
+
+  assign array_band_o = band_reg;
+  assign array_position_o = position_reg;
 
   // Close the rings. The links carry no register, because the lanes and scores
   // must reach the next array's first PE in the same cycle as within an array.

@@ -3,43 +3,45 @@
 `include "rds_defs.vh"
 `include "rds_core_defs.vh"
 
-module rds_seq (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       lead_i,
-    input  wire [                1:0] band_i,
-    input  wire                       job_valid_i,
-    output wire                       job_ready_o,
-    input  wire [     `RDS_JOB_W-1:0] job_i,
-    input  wire                       q_valid_i,
-    output wire                       q_ready_o,
-    input  wire [`RDS_PROF_ROW_W-1:0] q_prow_i,
-    input  wire                       q_bad_i,
-    input  wire                       t_valid_i,
-    output wire                       t_ready_o,
-    input  wire [     `RDS_SYM_W-1:0] t_sym_i,
-    input  wire                       t_bad_i,
-    input  wire                       steer_valid_i,
-    input  wire [                1:0] steer_jid_i,
-    input  wire [                3:0] steer_slot_i,
-    input  wire                       steer_both_i,
-    input  wire                       steer_gt_i,
-    input  wire                       steer_lt_i,
-    input  wire                       term_i,
-    input  wire                       res_wait_i,
-    input  wire                       res_done_i,
-    input  wire                       abort_i,
-    input  wire                       tbj_dir_i,
-    input  wire                       tbj_block_i,
-    input  wire                       tbw_hold_i,
-    output wire                       job_start_o,
-    output wire                       tbj_start_o,
-    output wire                       tbw_req_o,
-    output wire [    `RDS_DIAG_W-1:0] tbw_d_o,
-    output wire                       flush_o,
-    output wire [     `RDS_CMD_W-1:0] cmd_o,
-    output wire [ 4*`RDS_COORD_W-1:0] size_store_o,
-    output wire                       idle_o
+module rds_seq #(
+    parameter integer COPIES = 1
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         lead_i,
+    input  wire [                  1:0] band_i,
+    input  wire                         job_valid_i,
+    output wire                         job_ready_o,
+    input  wire [       `RDS_JOB_W-1:0] job_i,
+    input  wire                         q_valid_i,
+    output wire                         q_ready_o,
+    input  wire [  `RDS_PROF_ROW_W-1:0] q_prow_i,
+    input  wire                         q_bad_i,
+    input  wire                         t_valid_i,
+    output wire                         t_ready_o,
+    input  wire [       `RDS_SYM_W-1:0] t_sym_i,
+    input  wire                         t_bad_i,
+    input  wire                         steer_valid_i,
+    input  wire [                  1:0] steer_jid_i,
+    input  wire [                  3:0] steer_slot_i,
+    input  wire                         steer_both_i,
+    input  wire                         steer_gt_i,
+    input  wire                         steer_lt_i,
+    input  wire                         term_i,
+    input  wire                         res_wait_i,
+    input  wire                         res_done_i,
+    input  wire                         abort_i,
+    input  wire                         tbj_dir_i,
+    input  wire                         tbj_block_i,
+    input  wire                         tbw_hold_i,
+    output wire                         job_start_o,
+    output wire                         tbj_start_o,
+    output wire                         tbw_req_o,
+    output wire [      `RDS_DIAG_W-1:0] tbw_d_o,
+    output wire                         flush_o,
+    output wire [COPIES*`RDS_CMD_W-1:0] cmd_o,
+    output wire [   4*`RDS_COORD_W-1:0] size_store_o,
+    output wire                         idle_o
 );
 
   localparam integer CW = 18;
@@ -507,8 +509,28 @@ module rds_seq (
     end
   end
 
+  // Copy the command for each further array of the group
+  // Every array takes its command from a register of its own, so that no net
+  // drives two arrays. The copies carry keep, so that synthesis does not join
+  // them again.
+  genvar copy;
+  generate
+    for (copy = 1; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg copy_valid_reg;
+      (* keep *) reg [`RDS_CMD_W-1:1] copy_data_reg;
+      always @(posedge clk) begin
+        if (!rst_n) copy_valid_reg <= 1'b0;
+        else copy_valid_reg <= go || mark;
+        if (go) copy_data_reg <= cmd_data;
+        else if (mark) copy_data_reg <= mark_data;
+      end
+
+      assign cmd_o[copy*`RDS_CMD_W+:`RDS_CMD_W] = {copy_data_reg, copy_valid_reg};
+    end
+  endgenerate
+
   // Outputs
-  assign cmd_o = {cmd_data_reg, cmd_valid_reg};
+  assign cmd_o[0+:`RDS_CMD_W] = {cmd_data_reg, cmd_valid_reg};
   assign q_ready_o = lead_i && q_ready;
   assign t_ready_o = lead_i && t_ready;
   assign job_start_o = accept;

@@ -3,7 +3,9 @@
 `include "rds_defs.vh"
 `include "rds_core_defs.vh"
 
-module rds_seq_chk (
+module rds_seq_chk #(
+    parameter int COPIES = 1
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        lead_i,
@@ -26,7 +28,7 @@ module rds_seq_chk (
     input logic                        tbj_start_o,
     input logic                        tbw_req_o,
     input logic [     `RDS_DIAG_W-1:0] tbw_d_o,
-    input logic [      `RDS_CMD_W-1:0] cmd_o,
+    input logic [COPIES*`RDS_CMD_W-1:0] cmd_o,
     input logic                        job_start_o,
     input logic                        res_wait_i,
     input logic                        state_reg,
@@ -350,9 +352,25 @@ module rds_seq_chk (
   c_fill_down :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && cmd_write && cmd_down_reg);
 
+  // Every copy of the command matches the first, hold included
+  // The data registers have no reset, so they are compared only with a command.
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+    wire [`RDS_CMD_W-1:0] copy_cmd = cmd_o[copy*`RDS_CMD_W+:`RDS_CMD_W];
+    p_copy_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n |-> copy_cmd[`RDS_CMD_VALID] == cmd_o[`RDS_CMD_VALID])
+    else $error("rds_seq: hold of command copy %0d differs from the first", copy);
+    p_copy_command :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && cmd_o[`RDS_CMD_VALID] |-> copy_cmd === cmd_o[0+:`RDS_CMD_W])
+    else $error("rds_seq: command copy %0d differs from the first", copy);
+  end
+
 endmodule
 
-bind rds_seq rds_seq_chk u_rds_seq_chk (
+bind rds_seq rds_seq_chk #(
+    .COPIES(COPIES)
+) u_rds_seq_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .lead_i      (lead_i),
