@@ -193,7 +193,13 @@ module rds_tbeng (
 
   // Trap commit
   reg commit_valid_reg;
-  reg commit_slot_reg;
+  reg [QW-1:0] commit_queue_reg;
+  reg [IDX_W-1:0] commit_seq_reg;
+  reg [IDX_W-1:0] commit_index_reg;
+  reg [`RDS_CAUSE_W-1:0] commit_cause_reg;
+  reg commit_last_ok_reg;
+  reg [`RDS_DIAG_W-1:0] commit_last_d_reg;
+  reg [`RDS_SCORE_W-1:0] commit_score_reg;
 
   // Walk and record units
   wire advance;
@@ -654,9 +660,18 @@ module rds_tbeng (
       cpl_tb_trap_reg <= out_trap;
     end
 
-    // Commit fields
+    // Copy the commit fields from the slot as the commit is sent
+    // The trap unit then reads registers rather than a slot select. A slot
+    // with a commit pending is live, so no new walk takes it in that cycle,
+    // and its cause is taken as it will stand in the next cycle.
     if (commit_send) begin
-      commit_slot_reg <= commit_pick;
+      commit_queue_reg <= slot_queue_reg[commit_pick];
+      commit_seq_reg <= slot_seq_reg[commit_pick];
+      commit_index_reg <= slot_index_reg[commit_pick];
+      commit_cause_reg <= slot_cause_next[commit_pick];
+      commit_last_ok_reg <= slot_last_ok_reg[commit_pick];
+      commit_last_d_reg <= slot_last_ok_reg[commit_pick] ? slot_last_d_reg[commit_pick] : 16'd0;
+      commit_score_reg <= slot_score_reg[commit_pick];
     end
   end
 
@@ -757,13 +772,13 @@ module rds_tbeng (
   assign walk_active_o = walk_reading;
   assign retire_o = retire_reg;
   assign commit_valid_o = commit_valid_reg;
-  assign commit_queue_o = slot_queue_reg[commit_slot_reg];
-  assign commit_seq_o = slot_seq_reg[commit_slot_reg];
-  assign commit_index_o = slot_index_reg[commit_slot_reg];
-  assign commit_cause_o = slot_cause_reg[commit_slot_reg];
-  assign commit_last_ok_o = slot_last_ok_reg[commit_slot_reg];
-  assign commit_last_d_o = slot_last_ok_reg[commit_slot_reg] ? slot_last_d_reg[commit_slot_reg] : 16'd0;
-  assign commit_score_o = slot_score_reg[commit_slot_reg];
+  assign commit_queue_o = commit_queue_reg;
+  assign commit_seq_o = commit_seq_reg;
+  assign commit_index_o = commit_index_reg;
+  assign commit_cause_o = commit_cause_reg;
+  assign commit_last_ok_o = commit_last_ok_reg;
+  assign commit_last_d_o = commit_last_d_reg;
+  assign commit_score_o = commit_score_reg;
   assign idle_o = (job_valid_reg == {JOBS{1'b0}}) && !order_there && head_idle &&
       (out_state_reg == OUT_IDLE) && !walk_busy && walk_quiet && pack_idle && !start_reg;
 

@@ -154,8 +154,22 @@ module rds_trap (
     end
   end
 
+  // Judge each commit against its queue's squash beside the oldest-first
+  // compare, so that the two subtractions run side by side
+  reg [COMMITS-1:0] commit_live;
+  integer v;
+  integer u;
+  always @* begin
+    for (v = 0; v < COMMITS; v = v + 1) begin
+      u = {28'd0, commit_queue_i[v*QW+:QW]};
+      commit_live[v] =
+          !squashed(squash_i[u], squash_seq_i[u*IDX_W+:IDX_W], commit_seq_i[v*IDX_W+:IDX_W]);
+    end
+  end
+
   // Route the winning commits to their queues
   reg [QUEUES-1:0] commit_hit;
+  reg [QUEUES-1:0] commit_kept;
   reg [QUEUES*IDX_W-1:0] commit_seq;
   reg [QUEUES*IDX_W-1:0] commit_index;
   reg [QUEUES*CAUSE_W-1:0] commit_cause;
@@ -166,6 +180,7 @@ module rds_trap (
   integer t;
   always @* begin
     commit_hit     = {QUEUES{1'b0}};
+    commit_kept    = {QUEUES{1'b0}};
     commit_seq     = {(QUEUES * IDX_W) {1'b0}};
     commit_index   = {(QUEUES * IDX_W) {1'b0}};
     commit_cause   = {(QUEUES * CAUSE_W) {1'b0}};
@@ -176,6 +191,7 @@ module rds_trap (
       t = {28'd0, commit_queue_i[c*QW+:QW]};
       if (commit_wins[c]) begin
         commit_hit[t] = 1'b1;
+        commit_kept[t] = commit_live[c];
         commit_seq[t*IDX_W+:IDX_W] = commit_seq_i[c*IDX_W+:IDX_W];
         commit_index[t*IDX_W+:IDX_W] = commit_index_i[c*IDX_W+:IDX_W];
         commit_cause[t*CAUSE_W+:CAUSE_W] = commit_cause_i[c*CAUSE_W+:CAUSE_W];
@@ -222,8 +238,7 @@ module rds_trap (
       queue_squash_seq = squash_seq_i[q*IDX_W+:IDX_W];
       record_failed[q] = done_valid_i && done_err_i && (done_queue_i == q[QW-1:0]);
       disp_take = disp_hit[q] && !squashed(squash_i[q], queue_squash_seq, disp_seq[q*IDX_W+:IDX_W]);
-      commit_take = commit_hit[q] &&
-          !squashed(squash_i[q], queue_squash_seq, commit_seq[q*IDX_W+:IDX_W]);
+      commit_take = commit_hit[q] && commit_kept[q];
       fail_take = record_failed[q] && !squashed(squash_i[q], queue_squash_seq, done_seq_i);
 
       // Halt on a dispatch fault, before anti-diagonal 0

@@ -39,7 +39,11 @@ module rds_tbeng_chk (
     input logic [`RDS_AXI_DATA_W/8-1:0] rw_strb_o,
     input logic                         rw_last_o,
     input logic                         rr_valid_i,
-    input logic                         rr_err_i
+    input logic                         rr_err_i,
+    input logic                         commit_send,
+    input logic                         commit_pick,
+    input logic                         accept_walk,
+    input logic                         new_slot
 );
 
   localparam int QW = `RDS_QUEUE_W;
@@ -296,6 +300,13 @@ module rds_tbeng_chk (
       reads == 0 && bursts_open == 0)
   else $error("rds_tbeng: idle with work in flight");
 
+  // A slot that sends its commit keeps its fields into the next cycle, which
+  // the engine's commit registers rely on
+  a_commit_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && commit_send |-> !(accept_walk && new_slot == commit_pick))
+  else $error("rds_tbeng: a new walk takes slot %0d as it sends its commit", commit_pick);
+
   c_trap_ovf :
   cover property (@(posedge clk) disable iff (!rst_n)
     rst_n && cpl_take && cpl_tb_trap_o && cpl_ctx_o[`RDS_CTX_CAUSE] == `RDS_CAUSE_RESULT_OVF);
@@ -355,5 +366,9 @@ bind rds_tbeng rds_tbeng_chk u_rds_tbeng_chk (
     .rw_strb_o     (rw_strb_o),
     .rw_last_o     (rw_last_o),
     .rr_valid_i    (rr_valid_i),
-    .rr_err_i      (rr_err_i)
+    .rr_err_i      (rr_err_i),
+    .commit_send   (commit_send),
+    .commit_pick   (commit_pick),
+    .accept_walk   (accept_walk),
+    .new_slot      (new_slot)
 );
