@@ -132,6 +132,7 @@ module rds_qmgr_queue #(
   reg release_cmd;
   reg coalesce_fire;
   reg [IDX_W-1:0] back_size;
+  reg back_any;
 
   // Squash range covers every sequence number from squash_seq onward
   // A halt squashes until the queue is empty, a squash-back until its own
@@ -253,6 +254,7 @@ module rds_qmgr_queue #(
     back_count_next     = back_count_reg;
     fits_next           = fits_reg;
     back_size           = {IDX_W{1'b0}};
+    back_any            = 1'b0;
     advance             = 1'b0;
     ignored_pulse       = 1'b0;
     reset_cmd           = 1'b0;
@@ -340,12 +342,15 @@ module rds_qmgr_queue #(
 
     // Squash back the jobs that have not started, for a partition change
     // The picks of this cycle and the last are counted, as the first reaches
-    // the indices only at the end of this cycle.
+    // the indices only at the end of this cycle. The pick of this cycle comes
+    // late from the pick unit, so it only selects between sizes formed
+    // without it.
     if (back_i && !back_reg && !halt_i && !halting_i) begin
-      back_size = fetch_seq_next - start_seq_next + {{(IDX_W - 1) {1'b0}}, pick_i};
-      if (back_size != {IDX_W{1'b0}}) begin
+      back_size = fetch_seq_next - start_seq_next;
+      back_any  = pick_i ? (back_size != {IDX_W{1'b1}}) : (back_size != {IDX_W{1'b0}});
+      if (back_any) begin
         back_next       = 1'b1;
-        back_count_next = back_size[FLIGHT_W-1:0];
+        back_count_next = pick_i ? back_size[FLIGHT_W-1:0] + 1'b1 : back_size[FLIGHT_W-1:0];
         back_seq_next   = start_seq_next;
       end
     end
