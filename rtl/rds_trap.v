@@ -156,14 +156,19 @@ module rds_trap (
 
   // Judge each commit against its queue's squash beside the oldest-first
   // compare, so that the two subtractions run side by side
+  // The compare is written out rather than calling squashed, whose local
+  // variable is static and would then be written by two processes, which
+  // the formal front end reads as two drivers.
   reg [COMMITS-1:0] commit_live;
+  reg [IDX_W-1:0] commit_from_squash;
   integer v;
   integer u;
   always @* begin
+    commit_from_squash = {IDX_W{1'b0}};
     for (v = 0; v < COMMITS; v = v + 1) begin
       u = {28'd0, commit_queue_i[v*QW+:QW]};
-      commit_live[v] =
-          !squashed(squash_i[u], squash_seq_i[u*IDX_W+:IDX_W], commit_seq_i[v*IDX_W+:IDX_W]);
+      commit_from_squash = commit_seq_i[v*IDX_W+:IDX_W] - squash_seq_i[u*IDX_W+:IDX_W];
+      commit_live[v] = !(squash_i[u] && !commit_from_squash[IDX_W-1]);
     end
   end
 
