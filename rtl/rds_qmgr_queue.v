@@ -35,6 +35,7 @@ module rds_qmgr_queue #(
     input  wire [       `RDS_IDX_W-1:0] halt_index_i,
     input  wire [       `RDS_IDX_W-1:0] halt_seq_i,
     input  wire                         halting_i,
+    input  wire                         halting_copy_i,
     input  wire                         halted_i,
     input  wire [       `RDS_IDX_W-1:0] halt_squash_seq_i,
     input  wire [ `RDS_AXIL_DATA_W-1:0] trap_info_i,
@@ -138,7 +139,8 @@ module rds_qmgr_queue #(
   // A halt squashes until the queue is empty, a squash-back until its own
   // jobs have left. Each sequence number is compared with both squash
   // starts, and halting_i picks the result last, because it arrives late
-  // from the trap unit.
+  // from the trap unit. The start compare and the squash-back read their own
+  // copy of halting, which keeps the load of either register small.
   wire held = halting_i || halted_i;
   wire squashing = halting_i || back_reg;
   wire [IDX_W-1:0] squash_seq = halting_i ? halt_squash_seq_i : back_seq_reg;
@@ -153,7 +155,8 @@ module rds_qmgr_queue #(
   wire done_squashed = halting_i ? !done_from_halt[IDX_W-1] : back_reg && !done_from_back[IDX_W-1];
   wire disp_squashed = halting_i ? !disp_from_halt[IDX_W-1] : back_reg && !disp_from_back[IDX_W-1];
   wire early_squashed = halting_i ? !early_from_halt[IDX_W-1] : back_reg && !early_from_back[IDX_W-1];
-  wire start_squashed = halting_i ? !start_from_halt[IDX_W-1] : back_reg && !start_from_back[IDX_W-1];
+  wire start_squashed = halting_copy_i ? !start_from_halt[IDX_W-1] :
+      back_reg && !start_from_back[IDX_W-1];
   wire disp_parked = disp_valid_i && (disp_status_i == `RDS_DISP_PARKED);
 
   // Group leader and band width of a home array
@@ -336,7 +339,7 @@ module rds_qmgr_queue #(
     end
 
     // A halt takes over a squash-back, because it squashes at least as much
-    if (halt_i || halting_i) begin
+    if (halt_i || halting_copy_i) begin
       back_next = 1'b0;
     end
 
@@ -345,7 +348,7 @@ module rds_qmgr_queue #(
     // the indices only at the end of this cycle. The pick of this cycle comes
     // late from the pick unit, so it only selects between sizes formed
     // without it.
-    if (back_i && !back_reg && !halt_i && !halting_i) begin
+    if (back_i && !back_reg && !halt_i && !halting_copy_i) begin
       back_size = fetch_seq_next - start_seq_next;
       back_any  = pick_i ? (back_size != {IDX_W{1'b1}}) : (back_size != {IDX_W{1'b0}});
       if (back_any) begin

@@ -245,6 +245,7 @@ module rds_top (
   wire [QUEUES*IDX_W-1:0] halt_index;
   wire [QUEUES*IDX_W-1:0] halt_seq;
   wire [QUEUES-1:0] halting;
+  wire [QUEUES-1:0] halting_copy;
   wire [QUEUES-1:0] halted;
   wire [QUEUES*IDX_W-1:0] halt_squash_seq;
   wire [QUEUES-1:0] trap_irq;
@@ -317,6 +318,7 @@ module rds_top (
       .halt_index_i    (halt_index),
       .halt_seq_i      (halt_seq),
       .halting_i       (halting),
+      .halting_copy_i  (halting_copy),
       .halted_i        (halted),
       .halt_squash_seq_i(halt_squash_seq),
       .trap_irq_i      (trap_irq),
@@ -381,6 +383,7 @@ module rds_top (
       .halt_index_o     (halt_index),
       .halt_seq_o       (halt_seq),
       .halting_o        (halting),
+      .halting_copy_o   (halting_copy),
       .halted_o         (halted),
       .halt_squash_seq_o(halt_squash_seq),
       .irq_o            (trap_irq),

@@ -184,7 +184,9 @@ module rds_qmgr_queue_chk (
     input logic [                  4:0] flight_reg,
     input logic [`RDS_QSTATE_W-1:0] state_reg,
     input logic                         early_valid_reg,
-    input logic [       `RDS_IDX_W-1:0] early_seq_reg
+    input logic [       `RDS_IDX_W-1:0] early_seq_reg,
+    input logic                         halting_i,
+    input logic                         halting_copy_i
 );
 
   localparam int IDX_W = `RDS_IDX_W;
@@ -264,6 +266,11 @@ module rds_qmgr_queue_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && back_reg && state_reg == `RDS_QSTATE_HALTING |=> !back_reg)
   else $error("rds_qmgr: squash-back still running a cycle into a halt");
+
+  // Both copies of halting agree
+  a_halting_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> halting_copy_i == halting_i)
+  else $error("rds_qmgr: the two copies of halting differ");
 
   // Outside a squash, the jobs that have not started are the youngest in flight
   a_start_behind_fetch :
@@ -352,5 +359,7 @@ bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
     .flight_reg     (flight_reg),
     .state_reg      (state_shown),
     .early_valid_reg(early_valid_reg),
-    .early_seq_reg  (early_seq_reg)
+    .early_seq_reg  (early_seq_reg),
+    .halting_i      (halting_i),
+    .halting_copy_i (halting_copy_i)
 );

@@ -84,6 +84,7 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES*IDX_W-1:0] halt_index;
   logic [QUEUES*IDX_W-1:0] halt_seq;
   logic [QUEUES-1:0] halting;
+  logic [QUEUES-1:0] halting_copy;
   logic [QUEUES-1:0] halted;
   logic [QUEUES*IDX_W-1:0] halt_squash_seq;
   logic [QUEUES-1:0] queue_busy;
@@ -179,6 +180,7 @@ module rds_reconf_dispatch_prop #(
       .halt_index_i     (halt_index),
       .halt_seq_i       (halt_seq),
       .halting_i        (halting),
+      .halting_copy_i   (halting_copy),
       .halted_i         (halted),
       .halt_squash_seq_i(halt_squash_seq),
       .trap_irq_i       ({QUEUES{1'b0}}),
@@ -242,6 +244,7 @@ module rds_reconf_dispatch_prop #(
         .halt_index_o     (halt_index),
         .halt_seq_o       (halt_seq),
         .halting_o        (halting),
+        .halting_copy_o   (halting_copy),
         .halted_o         (halted),
         .halt_squash_seq_o(halt_squash_seq),
         .irq_o            (unused_trap_irq),
@@ -255,6 +258,7 @@ module rds_reconf_dispatch_prop #(
     assign halt_index = '0;
     assign halt_seq = '0;
     assign halting = '0;
+    assign halting_copy = '0;
     assign halted = '0;
     assign halt_squash_seq = '0;
   end
