@@ -186,7 +186,12 @@ module rds_qmgr_queue_chk (
     input logic                         early_valid_reg,
     input logic [       `RDS_IDX_W-1:0] early_seq_reg,
     input logic                         halting_i,
-    input logic                         halting_copy_i
+    input logic                         halting_copy_i,
+    input logic                         halt_i,
+    input logic [       `RDS_IDX_W-1:0] halt_index_i,
+    input logic [       `RDS_IDX_W-1:0] halt_seq_i,
+    input logic [       `RDS_IDX_W-1:0] fetch_index_reg,
+    input logic [                  4:0] back_count_next
 );
 
   localparam int IDX_W = `RDS_IDX_W;
@@ -266,6 +271,18 @@ module rds_qmgr_queue_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && back_reg && state_reg == `RDS_QSTATE_HALTING |=> !back_reg)
   else $error("rds_qmgr: squash-back still running a cycle into a halt");
+
+  // A halt sets the fetch pointer, also when a squash-back counts out in the
+  // same cycle and rolls the pointer back to its first job
+  a_halt_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && halt_i |=>
+        fetch_seq_reg == $past(halt_seq_i) && fetch_index_reg == $past(halt_index_i))
+  else $error("rds_qmgr: fetch at %0d after a halt at %0d", fetch_seq_reg, $past(halt_seq_i));
+
+  c_halt_back_out :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && halt_i && back_reg && back_count_next == '0);
 
   // Both copies of halting agree
   a_halting_copy :
@@ -361,5 +378,10 @@ bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
     .early_valid_reg(early_valid_reg),
     .early_seq_reg  (early_seq_reg),
     .halting_i      (halting_i),
-    .halting_copy_i (halting_copy_i)
+    .halting_copy_i (halting_copy_i),
+    .halt_i         (halt_i),
+    .halt_index_i   (halt_index_i),
+    .halt_seq_i     (halt_seq_i),
+    .fetch_index_reg(fetch_index_reg),
+    .back_count_next(back_count_next)
 );

@@ -768,6 +768,31 @@ module rds_reconf_dispatch_prop #(
     end
   end
 
+  // A halt that meets the count-out of a squash-back still sets the fetch
+  // pointer, although the count-out rolls it back in the same cycle
+  logic [QUEUES-1:0] back_out;
+  logic [QUEUES-1:0] back_out_reg;
+  logic [QUEUES*IDX_W-1:0] halt_seq_reg;
+  logic [QUEUES*IDX_W-1:0] fetch_seq_now;
+  for (genvar h = 0; h < QUEUES; h++) begin : g_halt_fetch
+    assign back_out[h] = u_qmgr.g_queue[h].u_queue.back_reg &&
+        (u_qmgr.g_queue[h].u_queue.back_count_next == '0);
+    assign fetch_seq_now[h*IDX_W+:IDX_W] = u_qmgr.g_queue[h].u_queue.fetch_seq_reg;
+  end
+
+  always_ff @(posedge clk) begin
+    back_out_reg <= rst_n ? (back_out & halt) : '0;
+    halt_seq_reg <= halt_seq;
+  end
+
+  always_comb begin
+    if (TRAPS && started && rst_n) begin
+      for (int h = 0; h < QUEUES; h++) begin
+        if (back_out_reg[h]) assert (fetch_seq_now[h*IDX_W+:IDX_W] == halt_seq_reg[h*IDX_W+:IDX_W]);
+      end
+    end
+  end
+
   // Cases the properties guard
   always_comb begin
     if (started && rst_n) begin
@@ -780,6 +805,7 @@ module rds_reconf_dispatch_prop #(
       if (TRAPS) begin
         cover (pending && (halt != '0));
         cover (halt_seen && back_due && queue_take);
+        cover ((back_out & halt) != '0);
       end
       if (STEER) cover (pending && (u_qmgr.u_reconf.steer_pending_o != '0));
     end

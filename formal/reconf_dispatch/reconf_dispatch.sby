@@ -43,10 +43,13 @@
 # as its result is taken, and the completion record of any pass may fail to
 # write. The trap unit's halts, roll-backs and squashes reach the queues, and
 # register writes may also be STEER and the queue commands RESUME and SKIP
-# (never RESET). Dispatch traps are left out. Task bmc_traps checks all six
+# (never RESET). Dispatch traps are left out. These tasks add a seventh
+# property: a halt in the cycle in which a squash-back counts out leaves the
+# fetch pointer at the halt's job. Task bmc_traps checks all seven
 # properties with every input free, task script_traps over the scripted run
 # with STEER and queue commands among the later writes, and task cover_traps
-# reaches a halt during a change and a new offer after a halt.
+# reaches a halt during a change, a new offer after a halt and a halt in the
+# cycle of a count-out.
 
 [tasks]
 bmc
