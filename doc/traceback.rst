@@ -327,10 +327,9 @@ rows of a read stay inside the tile. ``rds_core`` places the four tiles around
 the chain switch, and the block reaches each store only through its read
 requests and its registered window.
 
-Every port of the tile is registered at the tile edge, inside the tile or
-by a register of its own at the block level, except the ring links. The ring
-link is a wire from the last PE of one array to the first PE of the next,
-which the chain switch closes.
+Every port of the tile is registered at the tile edge except the ring links.
+The ring link is a wire from the last PE of one array to the first PE of the
+next, which the chain switch closes.
 
 ====================  =========  ===========================================  ====================
 Group                 Direction  Signals                                      Register
