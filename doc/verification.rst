@@ -1415,17 +1415,19 @@ then commits it to the trap unit as its result is taken. The completion
 record of any pass can fail to write. The trap unit's halts, roll-backs of
 FETCH and squashes reach the queues, and register writes can also be STEER
 and the queue commands RESUME and SKIP, never RESET. Dispatch traps are left
-out. These tasks add a seventh property, that a halt in the cycle in which a
+out. These tasks add an eighth property, that a halt in the cycle in which a
 squash-back counts out leaves FETCH at the halted job, although the
 count-out rolls FETCH back in that cycle. ``reconf_dispatch_bmc_traps``
-checks the seven properties with every input free to depth 24, and ``reconf_dispatch_script_traps`` to depth 32 over the
+checks the eight properties with every input free to depth 24, and ``reconf_dispatch_script_traps`` to depth 32 over the
 scripted run, whose later writes can then also be STEER and the queue
 commands with ENABLE kept. ``reconf_dispatch_cover_traps`` reaches, over the
 scripted run, a steering change waiting during a partition change (step 14),
 a halt during a change (step 19), a halt in the cycle of a count-out (step
 20) and a new offer of the followed job's queue after a squash or park once a
-halt has been seen (step 28). With the seventh property, run two at a time
-beside other work, the three took 334 s, 419 s and 360 s. Run two at a time
+halt has been seen (step 28). With the halt property but before the count of
+STAT_FILTERED, run two at a time beside other work, the three took 334 s,
+419 s and 360 s. With all eight, run three at a time, they took 261 s,
+382 s and 279 s. Run two at a time
 beside other proofs on the shared 8-core machine, ``reconf_dispatch_bmc_traps``
 took 515 s, ``reconf_dispatch_script_traps`` 1,046 s and
 ``reconf_dispatch_cover_traps`` 427 s. A free run to depth 27 passed step 22
