@@ -145,6 +145,14 @@ module rds_feeder #(
   wire [`RDS_COORD_W-1:0] t_load_inwin;
   wire [`RDS_COORD_W-1:0] t_load_len;
 
+  // Screening context of the loaded job, which no unit takes yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire load_screen;
+  wire [`RDS_LIMIT_W-1:0] load_limit;
+  wire load_query_long;
+  wire load_at_once;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Slots to streams and residue queues
   wire [1:0] cut;
   wire [2*ID_W-1:0] slot_ids;
@@ -243,7 +251,11 @@ module rds_feeder #(
       .t_load_lane_o     (t_load_lane),
       .t_load_sub_o      (t_load_sub),
       .t_load_inwin_o    (t_load_inwin),
-      .t_load_len_o      (t_load_len)
+      .t_load_len_o      (t_load_len),
+      .load_screen_o     (load_screen),
+      .load_limit_o      (load_limit),
+      .load_query_long_o (load_query_long),
+      .load_at_once_o    (load_at_once)
   );
 
   rds_feeder_slots #(

@@ -58,7 +58,13 @@ module rds_feeder_dispatch #(
     output wire [             3:0] t_load_lane_o,
     output wire [             1:0] t_load_sub_o,
     output wire [`RDS_COORD_W-1:0] t_load_inwin_o,
-    output wire [`RDS_COORD_W-1:0] t_load_len_o
+    output wire [`RDS_COORD_W-1:0] t_load_len_o,
+
+    // Screening of the loaded job
+    output wire                    load_screen_o,
+    output wire [`RDS_LIMIT_W-1:0] load_limit_o,
+    output wire                    load_query_long_o,
+    output wire                    load_at_once_o
 );
 
   localparam SPAN_W = 17;
@@ -112,6 +118,12 @@ module rds_feeder_dispatch #(
   reg [1:0] disp_band_reg;
   reg [1:0] disp_band_next;
 
+  // Column axis of a screened job, and whether its length difference alone filters it
+  reg query_long_reg;
+  reg query_long_next;
+  reg at_once_reg;
+  reg at_once_next;
+
   // Trap completion waiting for the completion port
   reg trap_valid_reg;
   reg trap_valid_next;
@@ -124,6 +136,8 @@ module rds_feeder_dispatch #(
   wire d_alpha = desc_reg[`RDS_DESC_ALPHA];
   wire [1:0] d_band = desc_reg[`RDS_DESC_BAND];
   wire d_zdrop_en = desc_reg[`RDS_DESC_ZDROP_EN];
+  wire d_screen = desc_reg[`RDS_DESC_SCREEN];
+  wire [`RDS_LIMIT_W-1:0] d_limit = desc_reg[`RDS_DESC_LIMIT];
   wire [`RDS_SET_W-1:0] d_set = desc_reg[`RDS_DESC_SET];
   wire [15:0] d_tag = desc_reg[`RDS_DESC_TAG];
   wire [`RDS_AXI_ADDR_W-1:0] d_qbase = desc_reg[`RDS_DESC_QUERY_BASE];
@@ -145,6 +159,12 @@ module rds_feeder_dispatch #(
   wire rule_len = d_qlen == 16'd0 || d_tlen == 16'd0 || d_qlen > len_max || d_tlen > len_max;
   wire rule_rsize = d_tb && (d_rsize == 32'd0 || d_rsize[1:0] != 2'd0);
   wire rule_rbase = d_tb && d_rbase[1:0] != 2'd0;
+  wire rule_screen = d_screen && (d_mode != `RDS_MODE_GLOBAL || d_tb);
+
+  // The longer sequence gives the columns, the target on a tie
+  wire query_long = d_qlen > d_tlen;
+  wire [`RDS_COORD_W:0] len_diff = query_long ? {1'b0, d_qlen} - {1'b0, d_tlen} :
+      {1'b0, d_tlen} - {1'b0, d_qlen};
   wire read_bad = pick_ctx_reg[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE;
 
   // Checks are taken a cycle before the dispatch to keep the acquire path short
@@ -185,6 +205,8 @@ module rds_feeder_dispatch #(
     disp_status_next = disp_status_reg;
     disp_cause_next = disp_cause_reg;
     disp_band_next = disp_band_reg;
+    query_long_next = query_long_reg;
+    at_once_next = at_once_reg;
     trap_valid_next = trap_valid_reg && !trap_take_i;
     trap_ctx_next = trap_ctx_reg;
     load = 1'b0;
@@ -262,7 +284,10 @@ module rds_feeder_dispatch #(
             ({15'd0, d_tstart[1:0]} + {1'b0, t_inwin_reg} - 17'd1) >> 2;
         q_beat_span = ({13'd0, q_first_reg[3:0]} + q_span) >> 4;
         t_beat_span = ({13'd0, t_first_reg[3:0]} + t_span) >> 4;
-        desc_bad_next = rule_mode || rule_band || rule_zdrop || rule_len || rule_rsize || rule_rbase;
+        desc_bad_next = rule_mode || rule_band || rule_zdrop || rule_len || rule_rsize || rule_rbase ||
+            rule_screen;
+        query_long_next = query_long;
+        at_once_next = len_diff > {1'b0, d_limit};
         band_other_next = d_band != pick_band_i;
         q_beats_next = (q_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : q_beat_span[BEATS_W-1:0] + 11'd1;
         t_beats_next = (t_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : t_beat_span[BEATS_W-1:0] + 11'd1;
@@ -344,6 +369,8 @@ module rds_feeder_dispatch #(
     q_beats_reg <= q_beats_next;
     t_beats_reg <= t_beats_next;
     trap_ctx_reg <= trap_ctx_next;
+    query_long_reg <= query_long_next;
+    at_once_reg <= at_once_next;
   end
 
   assign pick_ready_o = disp_state_reg == DISP_IDLE && !disp_valid_reg && slot_free_i && !trap_valid_reg;
@@ -388,9 +415,13 @@ module rds_feeder_dispatch #(
   assign t_load_sub_o = d_tstart[1:0];
   assign t_load_inwin_o = t_inwin_reg;
   assign t_load_len_o = d_tlen;
+  assign load_screen_o = d_screen;
+  assign load_limit_o = d_limit;
+  assign load_query_long_o = query_long_reg;
+  assign load_at_once_o = at_once_reg;
 
   // Reserved descriptor bytes are not needed
-  wire unused_desc = ^{desc_reg[7], desc_reg[15:11], desc_reg[383:352], desc_reg[511:480]};
+  wire unused_desc = ^{desc_reg[15:11], desc_reg[383:368], desc_reg[511:480]};
 
   // Spans of lengths that fail validation may not fit, and such jobs never load
   wire unused_span = ^{q_beat_span[SPAN_W-1:BEATS_W], t_beat_span[SPAN_W-1:BEATS_W]};
