@@ -5,4 +5,5 @@ rtl/rds_feeder_stream.v
 rtl/rds_feeder_residues.v
 rtl/rds_feeder_slots.v
 rtl/rds_feeder_dispatch.v
+rtl/rds_feeder_screen_reads.v
 rtl/rds_feeder.v

@@ -53,6 +53,17 @@ module rds_feeder #(
     input  wire [                  1:0] rsp_err_i,
     input  wire [                  1:0] rsp_last_i,
 
+    // Screening reads
+    output wire                       screen_req_valid_o,
+    input  wire                       screen_req_ready_i,
+    output wire [`RDS_AXI_ADDR_W-1:0] screen_req_addr_o,
+    output wire [               15:0] screen_req_len_o,
+    input  wire                       screen_rsp_valid_i,
+    output wire                       screen_rsp_ready_o,
+    input  wire [`RDS_AXI_DATA_W-1:0] screen_rsp_data_i,
+    input  wire                       screen_rsp_err_i,
+    input  wire                       screen_rsp_last_i,
+
     // Core job and streams
     output wire                       job_valid_o,
     input  wire                       job_ready_i,
@@ -164,6 +175,8 @@ module rds_feeder #(
   wire [ID_W-1:0] head_id;
   wire [`RDS_CAUSE_W-1:0] head_cause;
   wire rows_ok;
+  wire [1:0] unused_q_primed;
+  wire [1:0] unused_t_primed;
 
   // Stream outputs
   wire q_sym_valid;
@@ -362,6 +375,15 @@ module rds_feeder #(
       .t_bad_o       (t_bad_o)
   );
 
+  // Screening reads wait for the prefilter
+  assign screen_req_valid_o = 1'b0;
+  assign screen_req_addr_o = {`RDS_AXI_ADDR_W{1'b0}};
+  assign screen_req_len_o = 16'd0;
+  assign screen_rsp_ready_o = 1'b1;
+  wire unused_screen = ^{
+    screen_req_ready_i, screen_rsp_valid_i, screen_rsp_data_i, screen_rsp_err_i, screen_rsp_last_i
+  };
+
   // Put the reads of both streams of a slot on the requester of that slot
   // A requester returns in its request order, so the reads of the next job
   // never wait behind the stale reads of a job that ended early.
@@ -455,6 +477,7 @@ module rds_feeder #(
       .rsp_slot_i      (q_rsp_slot),
       .cut_i           (cut),
       .idle_o          (q_idle),
+      .primed_o        (unused_q_primed),
       .room_i          (q_room),
       .sym_valid_o     (q_sym_valid),
       .sym_o           (q_sym),
@@ -493,6 +516,7 @@ module rds_feeder #(
       .rsp_slot_i      (t_rsp_slot),
       .cut_i           (cut),
       .idle_o          (t_idle),
+      .primed_o        (unused_t_primed),
       .room_i          (t_room),
       .sym_valid_o     (t_sym_valid),
       .sym_o           (t_sym),

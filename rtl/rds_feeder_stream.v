@@ -35,6 +35,7 @@ module rds_feeder_stream #(
     // Slot of a dropped job, and the slots free for a new job
     input  wire [1:0] cut_i,
     output wire [1:0] idle_o,
+    output wire [1:0] primed_o,
 
     // Residues, one a cycle while room_i is high
     input  wire                  room_i,
@@ -85,6 +86,10 @@ module rds_feeder_stream #(
   reg [SLOTS*PTR_W-1:0] rptr_next;
   reg [SLOTS*`RDS_COORD_W-1:0] len_reg;
   reg [SLOTS*`RDS_COORD_W-1:0] len_next;
+
+  // First beat of the job in place, or none to read
+  reg [SLOTS-1:0] primed_reg;
+  reg [SLOTS-1:0] primed_next;
 
   // Request register
   reg req_valid_reg;
@@ -176,6 +181,7 @@ module rds_feeder_stream #(
 
   always @(*) begin
     loaded_next = loaded_reg;
+    primed_next = primed_reg;
     alpha_next = alpha_reg;
     req_addr_next = req_addr_reg;
     settle_next = {SLOTS{1'b0}};
@@ -276,6 +282,7 @@ module rds_feeder_stream #(
       buf_we = 1'b1;
       buf_waddr = {write_slot, slot_ptr};
       wptr_next[write_slot*PTR_W+:PTR_W] = slot_ptr + 5'd1;
+      primed_next[write_slot] = 1'b1;
     end
 
     // Count the requests on the bus
@@ -417,6 +424,7 @@ module rds_feeder_stream #(
     // Set up a slot
     if (load_i) begin
       loaded_next[load_slot_i] = 1'b1;
+      primed_next[load_slot_i] = load_beats_i == {BEATS_W{1'b0}};
       alpha_next[load_slot_i] = load_alpha_i;
       req_addr_next[load_slot_i*BEAT_ADDR_W+:BEAT_ADDR_W] = load_beat_addr_i;
       settle_next[load_slot_i] = 1'b1;
@@ -434,6 +442,7 @@ module rds_feeder_stream #(
   always @(posedge clk) begin
     if (!rst_n) begin
       loaded_reg <= {SLOTS{1'b0}};
+      primed_reg <= {SLOTS{1'b0}};
       settle_reg <= {SLOTS{1'b0}};
       alpha_reg <= {SLOTS{1'b0}};
       req_left_reg <= {(SLOTS * BEATS_W) {1'b0}};
@@ -458,6 +467,7 @@ module rds_feeder_stream #(
       stale_reg <= {(SLOTS * TAG_COUNT_W) {1'b0}};
     end else begin
       loaded_reg <= loaded_next;
+      primed_reg <= primed_next;
       settle_reg <= settle_next;
       alpha_reg <= alpha_next;
       req_left_reg <= req_left_next;
@@ -519,5 +529,6 @@ module rds_feeder_stream #(
 
   // A slot is idle once nothing of its job is loaded
   assign idle_o = ~loaded_reg;
+  assign primed_o = primed_reg;
 
 endmodule

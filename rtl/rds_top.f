@@ -14,6 +14,7 @@ rtl/rds_rdma.v
 rtl/rds_feeder_stream.v
 rtl/rds_feeder_residues.v
 rtl/rds_feeder_slots.v
+rtl/rds_feeder_screen_reads.v
 rtl/rds_feeder_dispatch.v
 rtl/rds_feeder.v
 rtl/rds_profile.v

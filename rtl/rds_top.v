@@ -386,19 +386,6 @@ module rds_top (
       .stat_traps_o     (stat_traps)
   );
 
-  // Hold the screening requesters idle
-  assign req_valid[SCREEN_FIRST+:ARRAYS] = {ARRAYS{1'b0}};
-  assign req_addr[SCREEN_FIRST*ADDR_W+:ARRAYS*ADDR_W] = {(ARRAYS * ADDR_W) {1'b0}};
-  assign req_len[SCREEN_FIRST*LEN_W+:ARRAYS*LEN_W] = {(ARRAYS * LEN_W) {1'b0}};
-  assign rsp_ready[SCREEN_FIRST+:ARRAYS] = {ARRAYS{1'b1}};
-  wire unused_screen = ^{
-    req_ready[SCREEN_FIRST+:ARRAYS],
-    rsp_valid[SCREEN_FIRST+:ARRAYS],
-    rsp_data[SCREEN_FIRST*DATA_W+:ARRAYS*DATA_W],
-    rsp_err[SCREEN_FIRST+:ARRAYS],
-    rsp_last[SCREEN_FIRST+:ARRAYS]
-  };
-
   rds_rdma #(
       .REQUESTERS  (REQUESTERS),
       .LEN_W       (LEN_W),
@@ -436,6 +423,7 @@ module rds_top (
   generate
     for (a = 0; a < ARRAYS; a = a + 1) begin : g_feeder
       localparam integer SREQ = 1 + 2 * a;
+      localparam integer PREQ = SCREEN_FIRST + a;
 
       rds_feeder #(
           .ARRAY(a)
@@ -477,6 +465,15 @@ module rds_top (
           .rsp_data_i      (rsp_data[SREQ*DATA_W+:2*DATA_W]),
           .rsp_err_i       (rsp_err[SREQ+:2]),
           .rsp_last_i      (rsp_last[SREQ+:2]),
+          .screen_req_valid_o(req_valid[PREQ]),
+          .screen_req_ready_i(req_ready[PREQ]),
+          .screen_req_addr_o (req_addr[PREQ*ADDR_W+:ADDR_W]),
+          .screen_req_len_o  (req_len[PREQ*LEN_W+:LEN_W]),
+          .screen_rsp_valid_i(rsp_valid[PREQ]),
+          .screen_rsp_ready_o(rsp_ready[PREQ]),
+          .screen_rsp_data_i (rsp_data[PREQ*DATA_W+:DATA_W]),
+          .screen_rsp_err_i  (rsp_err[PREQ]),
+          .screen_rsp_last_i (rsp_last[PREQ]),
           .job_valid_o     (job_valid[a]),
           .job_ready_i     (job_ready[a]),
           .job_o           (job[a*`RDS_JOB_W+:`RDS_JOB_W]),
