@@ -155,14 +155,10 @@ module rds_feeder #(
   wire [1:0] t_load_sub;
   wire [`RDS_COORD_W-1:0] t_load_inwin;
   wire [`RDS_COORD_W-1:0] t_load_len;
-
-  // Screening context of the loaded job, which no unit takes yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire load_screen;
   wire [`RDS_LIMIT_W-1:0] load_limit;
   wire load_query_long;
   wire load_at_once;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slots to streams and residue queues
   wire [1:0] cut;
@@ -175,8 +171,16 @@ module rds_feeder #(
   wire [ID_W-1:0] head_id;
   wire [`RDS_CAUSE_W-1:0] head_cause;
   wire rows_ok;
-  wire [1:0] unused_q_primed;
-  wire [1:0] unused_t_primed;
+
+  // Screening of the slot jobs
+  wire older_slot;
+  wire [1:0] hold;
+  wire [1:0] filter;
+  wire [1:0] screened;
+  wire [1:0] incomplete;
+  wire [2*`RDS_SCREEN_BOUND_W-1:0] bound;
+  wire [1:0] q_primed;
+  wire [1:0] t_primed;
 
   // Stream outputs
   wire q_sym_valid;
@@ -305,6 +309,12 @@ module rds_feeder #(
       .q_idle_i        (q_idle),
       .t_idle_i        (t_idle),
       .cut_o           (cut),
+      .older_slot_o    (older_slot),
+      .hold_i          (hold),
+      .filter_i        (filter),
+      .screened_i      (screened),
+      .incomplete_i    (incomplete),
+      .bound_i         (bound),
       .slot_ids_o      (slot_ids),
       .slot_sets_o     (slot_sets),
       .id_new_o        (id_new),
@@ -330,6 +340,51 @@ module rds_feeder #(
       .commit_last_d_o (commit_last_d_o),
       .commit_score_o  (commit_score_o),
       .waiting_o       (waiting_o)
+  );
+
+  rds_feeder_screen #(
+      .BEAT_ADDR_W(BEAT_ADDR_W),
+      .BEATS_W    (BEATS_W)
+  ) u_screen (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_i            (load),
+      .load_slot_i       (load_slot),
+      .load_screen_i     (load_screen),
+      .load_limit_i      (load_limit),
+      .load_query_long_i (load_query_long),
+      .load_at_once_i    (load_at_once),
+      .load_band_i       (load_job[`RDS_JOB_BAND]),
+      .load_alpha_i      (load_alpha),
+      .q_load_beat_addr_i(q_load_beat_addr),
+      .q_load_beats_i    (q_load_beats),
+      .q_load_lane_i     (q_load_lane),
+      .q_load_sub_i      (q_load_sub),
+      .q_load_inwin_i    (q_load_inwin),
+      .q_load_len_i      (q_load_len),
+      .t_load_beat_addr_i(t_load_beat_addr),
+      .t_load_beats_i    (t_load_beats),
+      .t_load_lane_i     (t_load_lane),
+      .t_load_sub_i      (t_load_sub),
+      .t_load_inwin_i    (t_load_inwin),
+      .t_load_len_i      (t_load_len),
+      .older_slot_i      (older_slot),
+      .cut_i             (cut),
+      .primed_i          (q_primed & t_primed),
+      .hold_o            (hold),
+      .filter_o          (filter),
+      .screened_o        (screened),
+      .incomplete_o      (incomplete),
+      .bound_o           (bound),
+      .req_valid_o       (screen_req_valid_o),
+      .req_ready_i       (screen_req_ready_i),
+      .req_addr_o        (screen_req_addr_o),
+      .req_len_o         (screen_req_len_o),
+      .rsp_valid_i       (screen_rsp_valid_i),
+      .rsp_ready_o       (screen_rsp_ready_o),
+      .rsp_data_i        (screen_rsp_data_i),
+      .rsp_err_i         (screen_rsp_err_i),
+      .rsp_last_i        (screen_rsp_last_i)
   );
 
   rds_feeder_residues #(
@@ -374,15 +429,6 @@ module rds_feeder #(
       .t_sym_o       (t_sym_o),
       .t_bad_o       (t_bad_o)
   );
-
-  // Screening reads wait for the prefilter
-  assign screen_req_valid_o = 1'b0;
-  assign screen_req_addr_o = {`RDS_AXI_ADDR_W{1'b0}};
-  assign screen_req_len_o = 16'd0;
-  assign screen_rsp_ready_o = 1'b1;
-  wire unused_screen = ^{
-    screen_req_ready_i, screen_rsp_valid_i, screen_rsp_data_i, screen_rsp_err_i, screen_rsp_last_i
-  };
 
   // Put the reads of both streams of a slot on the requester of that slot
   // A requester returns in its request order, so the reads of the next job
@@ -477,7 +523,7 @@ module rds_feeder #(
       .rsp_slot_i      (q_rsp_slot),
       .cut_i           (cut),
       .idle_o          (q_idle),
-      .primed_o        (unused_q_primed),
+      .primed_o        (q_primed),
       .room_i          (q_room),
       .sym_valid_o     (q_sym_valid),
       .sym_o           (q_sym),
@@ -516,7 +562,7 @@ module rds_feeder #(
       .rsp_slot_i      (t_rsp_slot),
       .cut_i           (cut),
       .idle_o          (t_idle),
-      .primed_o        (unused_t_primed),
+      .primed_o        (t_primed),
       .room_i          (t_room),
       .sym_valid_o     (t_sym_valid),
       .sym_o           (t_sym),

@@ -45,6 +45,14 @@ module rds_feeder_slots #(
     input  wire [1:0] t_idle_i,
     output wire [1:0] cut_o,
 
+    // Screening of the slot jobs
+    output wire                             older_slot_o,
+    input  wire [                      1:0] hold_i,
+    input  wire [                      1:0] filter_i,
+    input  wire [                      1:0] screened_i,
+    input  wire [                      1:0] incomplete_i,
+    input  wire [2*`RDS_SCREEN_BOUND_W-1:0] bound_i,
+
     // Job numbers of the slots and their events
     output wire [      2*ID_W-1:0] slot_ids_o,
     output wire [2*`RDS_SET_W-1:0] slot_sets_o,
@@ -82,7 +90,9 @@ module rds_feeder_slots #(
   localparam SLOTS = 2;
   localparam CTX_DEPTH = 4;
   localparam CTX_COUNT_W = 3;
-  localparam HEAD_W = `RDS_CTX_W + ID_W;
+  localparam BOUND_W = `RDS_SCREEN_BOUND_W;
+  localparam SCREEN_W = BOUND_W + 2;
+  localparam HEAD_W = SCREEN_W + `RDS_CTX_W + ID_W;
   localparam AHEAD_W = 4;
   localparam QUEUES = `RDS_NUM_QUEUES;
   localparam IDX_W = `RDS_IDX_W;
@@ -129,6 +139,10 @@ module rds_feeder_slots #(
   reg [SLOTS-1:0] slot_squash_reg;
   reg [SLOTS-1:0] cut_reg;
   reg [SLOTS-1:0] cut_next;
+
+  // Filtered jobs waiting for their turn to enter the verdict list
+  reg [SLOTS-1:0] filt_reg;
+  reg [SLOTS-1:0] filt_next;
 
   // Dropped job waiting for the completion port
   reg drop_valid_reg;
@@ -190,7 +204,18 @@ module rds_feeder_slots #(
   wire started_full;
   wire [`RDS_CTX_W-1:0] head_ctx = head[ID_W+:`RDS_CTX_W];
   wire [ID_W-1:0] head_id = head[ID_W-1:0];
+  wire [SCREEN_W-1:0] head_screen = head[ID_W+`RDS_CTX_W+:SCREEN_W];
   wire head_valid;
+
+  // Verdict list and the order of completions
+  wire list_room;
+  wire list_empty;
+  wire core_turn;
+  wire list_head_valid;
+  wire [`RDS_CTX_W-1:0] list_head_ctx;
+  wire [BOUND_W-1:0] list_head_bound;
+  wire list_drop_valid;
+  wire [`RDS_CTX_W-1:0] list_drop_ctx;
 
   // Withdraw an offered job in the cycle its squash verdict shows
   // The verdict is a cycle old, so the offer falls on registers alone and
@@ -200,6 +225,10 @@ module rds_feeder_slots #(
   reg offered_reg;
   wire withdraw = offered_reg && slot_squash_reg[start_reg];
   wire [SLOTS-1:0] cut = busy_reg & ~started_reg & judged_reg & slot_squash_reg & ~cut_reg;
+
+  // Cut the streams of a filtered job as for a dropped one
+  wire [SLOTS-1:0] filter_cut = filter_i & busy_reg & ~started_reg & ~cut_reg & ~cut;
+  wire [SLOTS-1:0] filt_live = filt_reg & ~slot_squash_reg;
 
   // Stop the streams of a flushed job that still holds its slot
   // Its residues already queued are dropped by job number.
@@ -227,6 +256,8 @@ module rds_feeder_slots #(
     end
   endgenerate
 
+  wire [`RDS_JOB_W-1:0] start_job = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
+
   // Work signals
   reg job_take;
   reg skip;
@@ -236,6 +267,10 @@ module rds_feeder_slots #(
   reg head_trap;
   reg [ID_W-1:0] start_id;
   reg [IDS-1:0] id_drop;
+  reg enlist;
+  reg list_take;
+  reg list_drop_take;
+  reg [`RDS_RES_W-1:0] filtered_res;
 
   always @(*) begin
     alloc_next = alloc_reg;
@@ -246,6 +281,7 @@ module rds_feeder_slots #(
     ctx_next = ctx_reg;
     slot_id_next = slot_id_reg;
     cut_next = cut_reg;
+    filt_next = filt_reg;
     next_id_next = next_id_reg;
     drop_valid_next = drop_valid_reg;
     drop_ctx_next = drop_ctx_reg;
@@ -266,12 +302,17 @@ module rds_feeder_slots #(
     head_trap = res_i[`RDS_RES_TERM] == `RDS_TERM_TRAP;
     start_id = slot_id_reg[start_reg*ID_W+:ID_W];
     id_drop = {IDS{1'b0}};
+    enlist = 1'b0;
+    list_take = 1'b0;
+    list_drop_take = 1'b0;
+    filtered_res = {`RDS_RES_W{1'b0}};
 
     // Fill the free slot with a dispatched job
     if (load_i) begin
       busy_next[alloc_reg] = 1'b1;
       started_next[alloc_reg] = 1'b0;
       cut_next[alloc_reg] = 1'b0;
+      filt_next[alloc_reg] = 1'b0;
       job_next[alloc_reg*`RDS_JOB_W+:`RDS_JOB_W] = load_job_i;
       ctx_next[alloc_reg*`RDS_CTX_W+:`RDS_CTX_W] = load_ctx_i;
       slot_id_next[alloc_reg*ID_W+:ID_W] = next_id_reg;
@@ -283,6 +324,15 @@ module rds_feeder_slots #(
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (cut[k]) begin
         cut_next[k] = 1'b1;
+        id_drop[slot_id_reg[k*ID_W+:ID_W]] = 1'b1;
+      end
+    end
+
+    // Stop the streams of a filtered job, which keeps its slot until its turn
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (filter_cut[k]) begin
+        cut_next[k]  = 1'b1;
+        filt_next[k] = 1'b1;
         id_drop[slot_id_reg[k*ID_W+:ID_W]] = 1'b1;
       end
     end
@@ -304,7 +354,20 @@ module rds_feeder_slots #(
       start_next = !start_reg;
       start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
     end
-    if (busy_reg[start_reg] && !started_reg[start_reg] && cut_reg[start_reg] && !drop_valid_reg) begin
+    if (busy_reg[start_reg] && !started_reg[start_reg] && cut_reg[start_reg] && filt_live[start_reg] &&
+        judged_reg[start_reg] && list_room && lead_i && part_steady &&
+        (start_job[`RDS_JOB_BAND] == group_band_i)) begin
+      // Pass a filtered job into the verdict list in its turn to start
+      enlist = 1'b1;
+      started_next[start_reg] = 1'b1;
+      start_next = !start_reg;
+      start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+      if (alloc_reg != start_reg && !load_i) begin
+        start_next = start_reg;
+        alloc_next = start_reg;
+      end
+    end else if (busy_reg[start_reg] && !started_reg[start_reg] && cut_reg[start_reg] &&
+                 !filt_live[start_reg] && !drop_valid_reg) begin
       skip = 1'b1;
       started_next[start_reg] = 1'b1;
       start_next = !start_reg;
@@ -330,7 +393,13 @@ module rds_feeder_slots #(
 
     // Pass on a dispatch trap first, then a dropped job, then the core result
     trap_res[`RDS_RES_TERM] = `RDS_TERM_TRAP;
-    trap_res[`RDS_RES_TAG] = trap_valid_i ? trap_ctx_i[`RDS_CTX_TAG] : drop_ctx_reg[`RDS_CTX_TAG];
+    trap_res[`RDS_RES_TAG] = trap_valid_i ? trap_ctx_i[`RDS_CTX_TAG] :
+        drop_valid_reg ? drop_ctx_reg[`RDS_CTX_TAG] : list_drop_ctx[`RDS_CTX_TAG];
+    filtered_res[`RDS_RES_TERM] = `RDS_TERM_END;
+    filtered_res[`RDS_RES_TAG] = list_head_ctx[`RDS_CTX_TAG];
+    filtered_res[`RDS_RES_SCREENED] = 1'b1;
+    filtered_res[`RDS_RES_FILTERED] = 1'b1;
+    filtered_res[`RDS_RES_BOUND] = list_head_bound;
     cmp_load = !cmp_valid_reg || cmp_ready_i;
     if (cmp_valid_reg && cmp_ready_i) begin
       cmp_valid_next = 1'b0;
@@ -344,10 +413,24 @@ module rds_feeder_slots #(
       cmp_res_next = trap_res;
       cmp_ctx_next = drop_ctx_reg;
       drop_valid_next = 1'b0;
-    end else if (cmp_load && res_valid_i && head_valid && head_judged_reg) begin
+    end else if (cmp_load && list_drop_valid) begin
+      // A squashed filtered job leaves at once, like a dropped one
+      list_drop_take = 1'b1;
+      cmp_valid_next = 1'b1;
+      cmp_res_next = trap_res;
+      cmp_ctx_next = list_drop_ctx;
+    end else if (cmp_load && list_head_valid) begin
+      list_take = 1'b1;
+      cmp_valid_next = 1'b1;
+      cmp_res_next = filtered_res;
+      cmp_ctx_next = list_head_ctx;
+    end else if (cmp_load && res_valid_i && head_valid && head_judged_reg && core_turn) begin
       res_take = 1'b1;
       cmp_valid_next = 1'b1;
       cmp_res_next = res_i;
+      cmp_res_next[`RDS_RES_SCREENED] = head_screen[BOUND_W+1];
+      cmp_res_next[`RDS_RES_INCOMPLETE] = head_screen[BOUND_W];
+      cmp_res_next[`RDS_RES_BOUND] = head_screen[BOUND_W-1:0];
       cmp_ctx_next = head_ctx;
       cmp_ctx_next[`RDS_CTX_RAN] = 1'b1;
 
@@ -382,7 +465,7 @@ module rds_feeder_slots #(
       t_done_next[t_done_slot_i] = 1'b1;
     end
     q_ahead_next = q_ahead_reg + {3'd0, q_done_i} + {3'd0, flush_q_end} - {3'd0, res_take} -
-        {3'd0, skip && q_done_reg[start_reg]};
+        {3'd0, (skip || enlist) && q_done_reg[start_reg]};
   end
 
   always @(posedge clk) begin
@@ -396,6 +479,7 @@ module rds_feeder_slots #(
       judged_reg <= {SLOTS{1'b0}};
       slot_squash_reg <= {SLOTS{1'b0}};
       cut_reg <= {SLOTS{1'b0}};
+      filt_reg <= {SLOTS{1'b0}};
       next_id_reg <= {ID_W{1'b0}};
       last_id_reg <= {ID_W{1'b0}};
       last_slot_reg <= 1'b0;
@@ -421,6 +505,7 @@ module rds_feeder_slots #(
       slot_squash_reg[0] <= squashed(slot_queue[0], slot_seq[0], squash_i, squash_seq_i);
       slot_squash_reg[1] <= squashed(slot_queue[1], slot_seq[1], squash_i, squash_seq_i);
       cut_reg <= cut_next;
+      filt_reg <= filt_next;
       next_id_reg <= next_id_next;
       if (job_take) begin
         last_id_reg   <= start_id;
@@ -441,7 +526,7 @@ module rds_feeder_slots #(
       else if (res_take) head_abort_reg <= 1'b0;
       q_ahead_reg <= q_ahead_next;
       cmp_valid_reg <= cmp_valid_next;
-      start_valid_reg <= job_take;
+      start_valid_reg <= job_take || enlist;
       commit_valid_reg <= commit_valid_next;
     end
   end
@@ -469,7 +554,13 @@ module rds_feeder_slots #(
       .clk        (clk),
       .rst_n      (rst_n),
       .push_i     (job_take),
-      .push_data_i({ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W], start_id}),
+      .push_data_i({
+        screened_i[start_reg],
+        incomplete_i[start_reg],
+        bound_i[start_reg*BOUND_W+:BOUND_W],
+        ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W],
+        start_id
+      }),
       .pop_i      (res_take),
       .valid_o    (head_valid),
       .head_o     (head),
@@ -478,15 +569,38 @@ module rds_feeder_slots #(
       .drop_i     (2'b00)
   );
 
-  assign slot_free_o = !busy_reg[alloc_reg];
+  rds_feeder_verdicts u_verdicts (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .squash_i    (squash_i),
+      .squash_seq_i(squash_seq_i),
+      .core_start_i(job_take),
+      .push_i      (enlist),
+      .push_ctx_i  (ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W]),
+      .push_bound_i(bound_i[start_reg*BOUND_W+:BOUND_W]),
+      .room_o      (list_room),
+      .empty_o     (list_empty),
+      .core_turn_o (core_turn),
+      .core_done_i (res_take),
+      .head_valid_o(list_head_valid),
+      .head_ctx_o  (list_head_ctx),
+      .head_bound_o(list_head_bound),
+      .head_take_i (list_take),
+      .drop_valid_o(list_drop_valid),
+      .drop_ctx_o  (list_drop_ctx),
+      .drop_take_i (list_drop_take)
+  );
+
+  // Pick nothing new while a filtered job waits for a place in the full list
+  wire filt_blocked = (filt_live & busy_reg & ~started_reg) != {SLOTS{1'b0}} && !list_room;
+  assign slot_free_o = !busy_reg[alloc_reg] && !filt_blocked;
   assign load_slot_o = alloc_reg;
   assign trap_take_o = cmp_load && trap_valid_i;
 
   // Start only a judged job that is not squashed and fits the group in force
-  wire [`RDS_JOB_W-1:0] start_job = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
   assign job_valid_o = (offered_reg && !withdraw) ||
       (busy_reg[start_reg] && !started_reg[start_reg] && judged_reg[start_reg] &&
-      !slot_squash_reg[start_reg] && !cut_reg[start_reg] && lead_i && part_steady &&
+      !slot_squash_reg[start_reg] && !cut_reg[start_reg] && !hold_i[start_reg] && lead_i && part_steady &&
       (start_job[`RDS_JOB_BAND] == group_band_i) && !started_full);
   assign job_o = start_job;
 
@@ -495,7 +609,8 @@ module rds_feeder_slots #(
   assign abort_o = head_valid && head_judged_reg && head_squash_reg && !head_abort_reg && !res_valid_i;
   assign res_ready_o = res_take;
 
-  assign cut_o = cut | flush_cut;
+  assign cut_o = cut | flush_cut | filter_cut;
+  assign older_slot_o = start_reg;
   assign slot_ids_o = slot_id_reg;
   assign id_new_o = next_id_reg;
   assign id_start_o = job_take;
@@ -523,6 +638,9 @@ module rds_feeder_slots #(
 
   // Jobs that the partition in force still has to run before it may change
   wire [SLOTS-1:0] slot_fits = {slot_band[1] == group_band_i, slot_band[0] == group_band_i};
-  assign waiting_o = lead_i && ((busy_reg & ~started_reg & ~cut_reg & slot_fits) != {SLOTS{1'b0}});
+  // A screened job counts once it may start, a filtered one until it is in the
+  // list, and the list until it is empty
+  wire [SLOTS-1:0] slot_waits = busy_reg & ~started_reg & ((~cut_reg & ~hold_i) | filt_live) & slot_fits;
+  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || !list_empty;
 
 endmodule
