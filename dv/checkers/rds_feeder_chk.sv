@@ -218,3 +218,6 @@ bind rds_feeder rds_feeder_chk u_rds_feeder_chk (
     .cmp_ctx_o     (cmp_ctx_o),
     .group_band    (group_band)
 );
+
+// Screening and verdict list checkers
+`include "rds_feeder_screen_chk.svh"

@@ -29,7 +29,17 @@ module rds_feeder_slots_chk (
     input logic [                           1:0] cut_o,
     input logic                                  id_start_o,
     input logic                                  start_reg,
-    input logic [              2*`RDS_CTX_W-1:0] ctx_reg
+    input logic [              2*`RDS_CTX_W-1:0] ctx_reg,
+
+    // Screening and the verdict list
+    input logic [1:0] hold_i,
+    input logic [1:0] filt_reg,
+    input logic [1:0] filt_live,
+    input logic [1:0] busy_reg,
+    input logic [1:0] started_reg,
+    input logic       list_room,
+    input logic       slot_free_o,
+    input logic       enlist
 );
 
   localparam int SLOTS = 2;
@@ -128,6 +138,29 @@ module rds_feeder_slots_chk (
   c_withdraw :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && withdraw_seen);
 
+  // A screened job is offered only once it has passed, and a filtered one never
+  a_offer_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && job_valid_o |-> !hold_i[start_reg] && !filt_reg[start_reg])
+  else $error("rds_feeder_slots: job offered before it passed screening");
+
+  // A filtered job waiting for a full list keeps the group from picking
+  wire filt_waits = (filt_live & busy_reg & ~started_reg) != 2'b00;
+
+  a_full_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && filt_waits && !list_room |-> !slot_free_o)
+  else $error("rds_feeder_slots: slot offered for a pick while a verdict waits for the full list");
+
+  a_enlist_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && enlist |-> filt_live[start_reg] && busy_reg[start_reg] && !started_reg[start_reg] &&
+        list_room && !id_start_o)
+  else $error("rds_feeder_slots: filtered job entered the list out of turn");
+
+  c_full_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && filt_waits && !list_room);
+
 endmodule
 
 bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
@@ -155,5 +188,13 @@ bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
     .cut_o          (cut_o),
     .id_start_o     (id_start_o),
     .start_reg      (start_reg),
-    .ctx_reg        (ctx_reg)
+    .ctx_reg        (ctx_reg),
+    .hold_i         (hold_i),
+    .filt_reg       (filt_reg),
+    .filt_live      (filt_live),
+    .busy_reg       (busy_reg),
+    .started_reg    (started_reg),
+    .list_room      (list_room),
+    .slot_free_o    (slot_free_o),
+    .enlist         (enlist)
 );
