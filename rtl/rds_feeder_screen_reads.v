@@ -41,13 +41,14 @@ module rds_feeder_screen_reads #(
 );
 
   localparam AXES = 2;
-  localparam PTR_W = 4;
-  localparam HELD_W = 5;
+  localparam PTR_W = 5;
+  localparam HELD_W = 6;
   localparam OUT_DEPTH = 8;
   localparam OUT_W = 4;
   localparam BUF_W = `RDS_AXI_DATA_W + 1;
   localparam POS_W = 7;
-  localparam [HELD_W-1:0] AXIS_BEATS = 5'd16;
+  localparam [HELD_W-1:0] AXIS_BEATS = 6'd32;
+  localparam [HELD_W-1:0] BURST_BEATS = 6'd16;
   localparam [OUT_W-1:0] OUT_MAX = OUT_DEPTH;
 
   // Reads on the bus, and how many of them belong to a stopped job
@@ -96,7 +97,9 @@ module rds_feeder_screen_reads #(
   wire rsp_keep = rsp_valid_i && (stale_reg == {OUT_W{1'b0}});
   wire rsp_end = rsp_valid_i && rsp_last_i;
 
-  // Stream buffer, 16 beats an axis
+  // Stream buffer, 32 beats an axis
+  // Two bursts an axis let the next burst be fetched while the last one is
+  // unpacked, which hides the memory latency at four residues a cycle.
   wire [BUF_W-1:0] buf_rdata;
   wire [PTR_W:0] buf_waddr;
   wire [PTR_W:0] buf_raddr = {fetch_axis, rptr[fetch_axis*PTR_W+:PTR_W]};
@@ -189,7 +192,7 @@ module rds_feeder_screen_reads #(
       reg [`RDS_COORD_W-1:0] xfers_reg;
 
       // Cut requests at 256-byte boundaries, each one within the free buffer
-      wire [HELD_W-1:0] to_boundary = AXIS_BEATS - {1'b0, addr_reg[3:0]};
+      wire [HELD_W-1:0] to_boundary = BURST_BEATS - {2'd0, addr_reg[3:0]};
       wire short_left = req_left_reg < {{(BEATS_W - HELD_W) {1'b0}}, to_boundary};
       wire [HELD_W-1:0] axis_chunk = short_left ? req_left_reg[HELD_W-1:0] : to_boundary;
       assign chunk[a*HELD_W+:HELD_W] = axis_chunk;
@@ -291,9 +294,9 @@ module rds_feeder_screen_reads #(
               {{(HELD_W - 1) {1'b0}}, fetch_here};
           avail_reg <= avail_reg + {{(HELD_W - 1) {1'b0}}, write_here} -
               {{(HELD_W - 1) {1'b0}}, fetch_here};
-          if (write_here) wptr_reg <= wptr_reg + 4'd1;
+          if (write_here) wptr_reg <= wptr_reg + 5'd1;
           if (fetch_here) begin
-            rptr_reg <= rptr_reg + 4'd1;
+            rptr_reg <= rptr_reg + 5'd1;
             read_left_reg <= read_left_reg - 11'd1;
           end
           fetch_pending_reg <= fetch_here;
@@ -348,7 +351,7 @@ module rds_feeder_screen_reads #(
 
   rds_ram_1r1w #(
       .WIDTH(BUF_W),
-      .DEPTH(AXES * 16)
+      .DEPTH(AXES * 32)
   ) u_buffer (
       .clk  (clk),
       .we   (rsp_keep),
@@ -378,7 +381,7 @@ module rds_feeder_screen_reads #(
   assign live_o = live != 2'b00;
   assign req_valid_o = req_valid_reg;
   assign req_addr_o = {req_beat_reg, 4'd0};
-  assign req_len_o = {7'd0, req_beats_reg, 4'd0};
+  assign req_len_o = {6'd0, req_beats_reg, 4'd0};
   assign rsp_ready_o = rsp_valid_i;
 
 endmodule
