@@ -144,6 +144,18 @@ module rds_feeder_slots #(
   reg [SLOTS-1:0] filt_reg;
   reg [SLOTS-1:0] filt_next;
 
+  // Filtered job in the list whose start is reported once it fits the group
+  // A job validated for a pending partition leaves its slot at once, so the
+  // group can pick during the drain, but its queue hears of its start only
+  // after the switch, and no job starts before that report.
+  reg unreported_reg;
+  reg unreported_next;
+  reg [`RDS_CTX_W-1:0] unreported_ctx_reg;
+  reg [`RDS_CTX_W-1:0] unreported_ctx_next;
+  reg [1:0] unreported_band_reg;
+  reg [1:0] unreported_band_next;
+  reg unreported_squash_reg;
+
   // Dropped job waiting for the completion port
   reg drop_valid_reg;
   reg drop_valid_next;
@@ -268,6 +280,8 @@ module rds_feeder_slots #(
   reg [ID_W-1:0] start_id;
   reg [IDS-1:0] id_drop;
   reg enlist;
+  reg report;
+  reg enlist_fits;
   reg list_take;
   reg list_drop_take;
   reg [`RDS_RES_W-1:0] filtered_res;
@@ -282,6 +296,9 @@ module rds_feeder_slots #(
     slot_id_next = slot_id_reg;
     cut_next = cut_reg;
     filt_next = filt_reg;
+    unreported_next = unreported_reg;
+    unreported_ctx_next = unreported_ctx_reg;
+    unreported_band_next = unreported_band_reg;
     next_id_next = next_id_reg;
     drop_valid_next = drop_valid_reg;
     drop_ctx_next = drop_ctx_reg;
@@ -303,6 +320,8 @@ module rds_feeder_slots #(
     start_id = slot_id_reg[start_reg*ID_W+:ID_W];
     id_drop = {IDS{1'b0}};
     enlist = 1'b0;
+    report = 1'b0;
+    enlist_fits = lead_i && part_steady && (start_job[`RDS_JOB_BAND] == group_band_i);
     list_take = 1'b0;
     list_drop_take = 1'b0;
     filtered_res = {`RDS_RES_W{1'b0}};
@@ -354,14 +373,27 @@ module rds_feeder_slots #(
       start_next = !start_reg;
       start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
     end
+    // Report the start of a listed job once it fits, or drop the report with the job
+    if (unreported_reg && unreported_squash_reg) begin
+      unreported_next = 1'b0;
+    end else if (unreported_reg && lead_i && part_steady && (unreported_band_reg == group_band_i)) begin
+      report = 1'b1;
+      unreported_next = 1'b0;
+      start_ctx_next = unreported_ctx_reg;
+    end
     if (busy_reg[start_reg] && !started_reg[start_reg] && cut_reg[start_reg] && filt_live[start_reg] &&
-        judged_reg[start_reg] && list_room && lead_i && part_steady &&
-        (start_job[`RDS_JOB_BAND] == group_band_i)) begin
+        judged_reg[start_reg] && list_room && !unreported_reg) begin
       // Pass a filtered job into the verdict list in its turn to start
       enlist = 1'b1;
       started_next[start_reg] = 1'b1;
       start_next = !start_reg;
-      start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+      if (enlist_fits) begin
+        start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+      end else begin
+        unreported_next = 1'b1;
+        unreported_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
+        unreported_band_next = start_job[`RDS_JOB_BAND];
+      end
       if (alloc_reg != start_reg && !load_i) begin
         start_next = start_reg;
         alloc_next = start_reg;
@@ -480,6 +512,8 @@ module rds_feeder_slots #(
       slot_squash_reg <= {SLOTS{1'b0}};
       cut_reg <= {SLOTS{1'b0}};
       filt_reg <= {SLOTS{1'b0}};
+      unreported_reg <= 1'b0;
+      unreported_squash_reg <= 1'b0;
       next_id_reg <= {ID_W{1'b0}};
       last_id_reg <= {ID_W{1'b0}};
       last_slot_reg <= 1'b0;
@@ -506,6 +540,10 @@ module rds_feeder_slots #(
       slot_squash_reg[1] <= squashed(slot_queue[1], slot_seq[1], squash_i, squash_seq_i);
       cut_reg <= cut_next;
       filt_reg <= filt_next;
+      unreported_reg <= unreported_next;
+      unreported_squash_reg <= squashed(
+          unreported_ctx_next[`RDS_CTX_QUEUE], unreported_ctx_next[`RDS_CTX_SEQ], squash_i, squash_seq_i
+      );
       next_id_reg <= next_id_next;
       if (job_take) begin
         last_id_reg   <= start_id;
@@ -526,7 +564,7 @@ module rds_feeder_slots #(
       else if (res_take) head_abort_reg <= 1'b0;
       q_ahead_reg <= q_ahead_next;
       cmp_valid_reg <= cmp_valid_next;
-      start_valid_reg <= job_take || enlist;
+      start_valid_reg <= job_take || (enlist && enlist_fits) || report;
       commit_valid_reg <= commit_valid_next;
     end
   end
@@ -540,6 +578,8 @@ module rds_feeder_slots #(
     cmp_res_reg <= cmp_res_next;
     cmp_ctx_reg <= cmp_ctx_next;
     start_ctx_reg <= start_ctx_next;
+    unreported_ctx_reg <= unreported_ctx_next;
+    unreported_band_reg <= unreported_band_next;
     commit_ctx_reg <= commit_ctx_next;
     commit_last_ok_reg <= commit_last_ok_next;
     commit_last_d_reg <= commit_last_d_next;
@@ -600,7 +640,8 @@ module rds_feeder_slots #(
   // Start only a judged job that is not squashed and fits the group in force
   assign job_valid_o = (offered_reg && !withdraw) ||
       (busy_reg[start_reg] && !started_reg[start_reg] && judged_reg[start_reg] &&
-      !slot_squash_reg[start_reg] && !cut_reg[start_reg] && !hold_i[start_reg] && lead_i && part_steady &&
+      !slot_squash_reg[start_reg] && !cut_reg[start_reg] && !hold_i[start_reg] && !unreported_reg &&
+      lead_i && part_steady &&
       (start_job[`RDS_JOB_BAND] == group_band_i) && !started_full);
   assign job_o = start_job;
 
