@@ -222,6 +222,7 @@ module rds_feeder_slots #(
   // Verdict list and the order of completions
   wire list_room;
   wire list_empty;
+  wire list_several;
   wire core_turn;
   wire list_head_valid;
   wire [`RDS_CTX_W-1:0] list_head_ctx;
@@ -620,6 +621,7 @@ module rds_feeder_slots #(
       .push_bound_i(bound_i[start_reg*BOUND_W+:BOUND_W]),
       .room_o      (list_room),
       .empty_o     (list_empty),
+      .several_o   (list_several),
       .core_turn_o (core_turn),
       .core_done_i (res_take),
       .head_valid_o(list_head_valid),
@@ -680,8 +682,11 @@ module rds_feeder_slots #(
   // Jobs that the partition in force still has to run before it may change
   wire [SLOTS-1:0] slot_fits = {slot_band[1] == group_band_i, slot_band[0] == group_band_i};
   // A screened job counts once it may start, a filtered one until it is in the
-  // list, and the list until it is empty
+  // list, and the list until it is empty. The listed job of a pending
+  // partition, whose start is not yet reported, is the youngest entry and
+  // does not count.
   wire [SLOTS-1:0] slot_waits = busy_reg & ~started_reg & ((~cut_reg & ~hold_i) | filt_live) & slot_fits;
-  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || !list_empty;
+  wire list_waits = unreported_reg ? list_several : !list_empty;
+  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || list_waits;
 
 endmodule
