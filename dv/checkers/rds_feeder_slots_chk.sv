@@ -39,7 +39,9 @@ module rds_feeder_slots_chk (
     input logic [1:0] started_reg,
     input logic       list_room,
     input logic       slot_free_o,
-    input logic       enlist
+    input logic       enlist,
+    input logic       unreported_reg,
+    input logic       report
 );
 
   localparam int SLOTS = 2;
@@ -158,6 +160,16 @@ module rds_feeder_slots_chk (
         list_room && !id_start_o)
   else $error("rds_feeder_slots: filtered job entered the list out of turn");
 
+  // Starts reach the queues in pick order, so no job starts while a listed
+  // job's start is still to be reported
+  a_report_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && unreported_reg |-> !id_start_o && !enlist)
+  else $error("rds_feeder_slots: job started ahead of the reported start of a listed job");
+
+  c_report_late :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && report);
+
   c_full_wait :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && filt_waits && !list_room);
 
@@ -196,5 +208,7 @@ bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
     .started_reg    (started_reg),
     .list_room      (list_room),
     .slot_free_o    (slot_free_o),
-    .enlist         (enlist)
+    .enlist         (enlist),
+    .unreported_reg (unreported_reg),
+    .report         (report)
 );
