@@ -108,8 +108,10 @@ module rds_feeder #(
 
   localparam BEAT_ADDR_W = `RDS_AXI_ADDR_W - 4;
   localparam BEATS_W = 11;
-  localparam IDS = 8;
-  localparam ID_W = 3;
+  // Job numbers must outlast every job a feeder holds at once, so they cover
+  // the slots, the started jobs and the jobs in the verdict list
+  localparam IDS = 32;
+  localparam ID_W = 5;
 
   // Group band width of this leader
   function [1:0] band_of;
