@@ -54,6 +54,8 @@ module tb_prefilter;
     int cols[];
     int rows[];
     int abort_after = NONE;
+    bit abort_shown;
+    int reset_after = NONE;
     bit measure;
     bit hand_known;
     int hand_filtered;
@@ -139,8 +141,14 @@ module tb_prefilter;
   int job_count = 150;
   int width_setting = 64;
   int gap_pct = 20;
+  int follow_want;
+  int column_gap_pct = NONE;
+  int row_gap_pct = NONE;
   int ready_pct = 60;
   int abort_pct = 5;
+  int shown_pct = 0;
+  int reset_pct = 0;
+  int reset_left;
   int max_errors = 5;
   int watchdog_cycles = 100000;
   int progress_every = 25;
@@ -176,12 +184,15 @@ module tb_prefilter;
   int errors;
   int finished;
   int aborted;
+  int aborted_shown;
+  int resets;
   int filtered_at_once;
   int filtered_early;
   int passed_complete;
   int passed_incomplete;
   int hand_checked;
   int hand_total;
+  int wide_from;
   int worst_at_once;
   real rate_seen[3];
   bit rate_done[3];
@@ -347,8 +358,11 @@ module tb_prefilter;
     end else if (roll < 90) job.limit = 65535;
     else job.limit = diff + pick.below(65536 - diff);
 
-    if (allow_abort && pick.chance(abort_pct))
+    if (allow_abort && pick.chance(abort_pct)) begin
       job.abort_after = pick.range(1, 10 + job.long_len * job.width / 256);
+      job.abort_shown = pick.chance(shown_pct);
+    end
+    if (pick.chance(reset_pct)) job.reset_after = pick.range(1, 10 + job.long_len * job.width / 256);
     model_job(job);
     plan.push_back(job);
   endfunction
@@ -447,11 +461,11 @@ module tb_prefilter;
     foreach (job.rows[k]) job.rows[k] = k;
     expect_hand(job, 0, 0, 0);
     plan.push_back(job);
-    hand_total = plan.size();
+    wide_from = plan.size();
 
     // The same cases at the wider bands, checked against the model only
     for (int w = 128; w <= 256; w *= 2) begin
-      for (int k = 0; k < hand_total; k++) begin
+      for (int k = 0; k < wide_from; k++) begin
         job = new_job($sformatf("%s_w%0d", plan[k].name, w), plan[k].long_len,
                       plan[k].short_len, w, plan[k].alphabet, plan[k].limit);
         job.cols = plan[k].cols;
@@ -462,13 +476,53 @@ module tb_prefilter;
       end
     end
 
-    // Longest DNA job, whose length encodes as 16'h8000
-    job = new_job("longest", SCREEN_MAX, SCREEN_MAX - 700, 64, 0, 65535);
+    // Every first bad column and row of one related pair
+    base = new_job("bad_sweep", 200, 180, 64, 0, 65535);
+    base.cols = random_symbols(200, 0);
+    base.rows = related_copy(base.cols, 0, 20, 180);
+    base.short_len = base.rows.size();
+    for (int w = 64; w <= 256; w *= 2)
+      for (int k = 0; k < base.long_len + base.short_len; k += w == 64 ? 1 : 3) begin
+        job = new_job($sformatf("bad_sweep_w%0d_%s%0d", w, k < base.long_len ? "column" : "row",
+                                k < base.long_len ? k : k - base.long_len), base.long_len,
+                      base.short_len, w, 0, 65535);
+        job.cols = base.cols;
+        job.rows = base.rows;
+        if (k < base.long_len) job.col_bad = k;
+        else job.row_bad = k - base.long_len;
+        plan.push_back(job);
+      end
+
+    // Longest DNA jobs, whose length encodes as 16'h8000, and a single row under them
+    for (int w = 64; w <= 256; w *= 2) begin
+      job = new_job($sformatf("longest_w%0d", w), SCREEN_MAX, SCREEN_MAX - 700, w, 0, 65535);
+      job.cols = random_symbols(SCREEN_MAX, 0);
+      job.rows = related_copy(job.cols, 0, 5, SCREEN_MAX - 700);
+      job.short_len = job.rows.size();
+      plan.push_back(job);
+    end
+    job = new_job("longest_one_row", SCREEN_MAX, 1, 64, 0, 65535);
     job.cols = random_symbols(SCREEN_MAX, 0);
-    job.rows = related_copy(job.cols, 0, 5, SCREEN_MAX - 700);
-    job.short_len = job.rows.size();
+    job.rows[0] = 0;
     plan.push_back(job);
-    foreach (plan[k]) model_job(plan[k]);
+
+    // The largest length difference, filtered at once
+    job = new_job("widest_at_once", SCREEN_MAX, 1, 256, 0, 0);
+    job.cols = random_symbols(SCREEN_MAX, 0);
+    job.rows[0] = 0;
+    expect_hand(job, 1, 0, SCREEN_MAX - 1);
+    plan.push_back(job);
+
+    // Identical protein sequences of the longest length, every stop at the cap
+    job = new_job("longest_identical_protein", PROTEIN_MAX, PROTEIN_MAX, 128, 1, 0);
+    job.cols = random_symbols(PROTEIN_MAX, 1);
+    job.rows = job.cols;
+    expect_hand(job, 0, 0, 0);
+    plan.push_back(job);
+    foreach (plan[k]) begin
+      model_job(plan[k]);
+      if (plan[k].hand_known) hand_total++;
+    end
   endfunction
 
   // Long related DNA job per width, streams that never stall
@@ -654,9 +708,27 @@ module tb_prefilter;
       start_limit <= timing.below(65536);
     end
 
-    // Abort in mid-walk, never in a cycle that could take the verdict
+    // Reset in mid-walk drops the job like an abort
+    if (job != null && started && job.reset_after != NONE && cycle - start_cycle >= job.reset_after) begin
+      resets++;
+      active = null;
+      started = 1'b0;
+      reset_left = timing.range(1, 3);
+      rst_n <= 1'b0;
+      start_valid <= 1'b0;
+      long_valid <= 1'b0;
+      short_valid <= 1'b0;
+      verdict_ready <= 1'b0;
+      verdict_waiting = 1'b0;
+      last_progress = cycle;
+      return;
+    end
+
+    // Abort in mid-walk in a cycle that cannot take the verdict, or while the verdict waits
     if (job != null && started && job.abort_after != NONE && !aborting &&
-        cycle - start_cycle >= job.abort_after && verdict_valid !== 1'b1) begin
+        (job.abort_shown ? verdict_valid === 1'b1 && verdict_cycle < cycle :
+                           cycle - start_cycle >= job.abort_after && verdict_valid !== 1'b1)) begin
+      if (job.abort_shown) aborted_shown++;
       aborting = 1'b1;
       abort <= 1'b1;
       long_valid <= 1'b0;
@@ -669,7 +741,7 @@ module tb_prefilter;
     if (job != null && started) begin
       drive_stream(1'b1, long_fire, job);
       drive_stream(1'b0, short_fire, job);
-      verdict_ready <= timing.below(100) < ready_pct;
+      verdict_ready <= job.abort_shown ? 1'b0 : timing.below(100) < ready_pct;
     end else begin
       long_valid <= 1'b0;
       short_valid <= 1'b0;
@@ -681,8 +753,10 @@ module tb_prefilter;
     bit valid_now = columns ? long_valid : short_valid;
     int taken = columns ? long_taken : short_taken;
     int total = columns ? long_total : short_total;
+    int gap = columns ? (column_gap_pct == NONE ? gap_pct : column_gap_pct) :
+                        (row_gap_pct == NONE ? gap_pct : row_gap_pct);
     if (valid_now && !fired) return;
-    if (taken >= total || timing.below(100) < gap_pct) begin
+    if (taken >= total || timing.below(100) < gap || (follow_want && want !== 1'b1)) begin
       if (columns) long_valid <= 1'b0;
       else short_valid <= 1'b0;
       return;
@@ -700,6 +774,14 @@ module tb_prefilter;
 
   always @(posedge clk) begin
     if (rst_n) step();
+    else if (reset_left > 0) begin
+      cycle++;
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        idle_check = 1'b1;
+      end
+    end
   end
 
   function automatic void require(bit condition, string what);
@@ -712,6 +794,9 @@ module tb_prefilter;
     void'($value$plusargs("jobs=%d", job_count));
     void'($value$plusargs("width=%d", width_setting));
     void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("column_gap=%d", column_gap_pct));
+    void'($value$plusargs("follow_want=%d", follow_want));
+    void'($value$plusargs("row_gap=%d", row_gap_pct));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("abort=%d", abort_pct));
     void'($value$plusargs("max_errors=%d", max_errors));
@@ -724,7 +809,17 @@ module tb_prefilter;
       "prefilter_random": for (int k = 0; k < job_count; k++) add_random(width_setting, 1'b1);
       "prefilter_abort": begin
         abort_pct = 50;
+        shown_pct = 20;
         for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b1);
+      end
+      "prefilter_abort_waiting": begin
+        abort_pct = 40;
+        shown_pct = 100;
+        for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b1);
+      end
+      "prefilter_reset": begin
+        reset_pct = 40;
+        for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b0);
       end
       "prefilter_directed": add_directed();
       "prefilter_rate": begin
@@ -750,6 +845,7 @@ module tb_prefilter;
     end
     repeat (4) @(posedge clk);
 
+    $display("tb_prefilter: %0d resets in mid-walk, %0d aborts of a waiting verdict", resets, aborted_shown);
     $display("tb_prefilter: %0d jobs done, %0d aborted: %0d filtered at once (slowest %0d cycles), %0d filtered early, %0d passed, %0d passed incomplete, %0d checked against hand values",
              finished, aborted, filtered_at_once, worst_at_once, filtered_early, passed_complete,
              passed_incomplete, hand_checked);
@@ -761,6 +857,8 @@ module tb_prefilter;
       require(aborted > 0, "an abort");
     end
     if (test_name == "prefilter_abort") require(aborted >= job_count / 4, "aborts in mid-walk");
+    if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 6, "aborts of a waiting verdict");
+    if (test_name == "prefilter_reset") require(resets >= job_count / 8, "resets in mid-walk");
     if (test_name == "prefilter_directed") require(hand_checked == hand_total && hand_total > 0, "every hand-derived case");
     if (test_name == "prefilter_rate")
       for (int k = 0; k < 3; k++) require(rate_done[k], "rate measured at every width");
