@@ -175,8 +175,11 @@ module rds_feeder #(
   wire rows_ok;
 
   // Screening of the slot jobs
+  // A job being screened keeps its residues in its slot's buffer, so a
+  // filtered job leaves nothing in the residue queues to drop.
   wire older_slot;
   wire [1:0] hold;
+  wire [1:0] screening;
   wire [1:0] filter;
   wire [1:0] screened;
   wire [1:0] incomplete;
@@ -313,6 +316,7 @@ module rds_feeder #(
       .cut_o           (cut),
       .older_slot_o    (older_slot),
       .hold_i          (hold),
+      .screening_i     (screening),
       .filter_i        (filter),
       .screened_i      (screened),
       .incomplete_i    (incomplete),
@@ -374,6 +378,7 @@ module rds_feeder #(
       .cut_i             (cut),
       .primed_i          (q_primed & t_primed),
       .hold_o            (hold),
+      .screening_o       (screening),
       .filter_o          (filter),
       .screened_o        (screened),
       .incomplete_o      (incomplete),
@@ -526,7 +531,7 @@ module rds_feeder #(
       .cut_i           (cut),
       .idle_o          (q_idle),
       .primed_o        (q_primed),
-      .room_i          (q_room),
+      .room_i          (q_room && !hold[q_sym_slot]),
       .sym_valid_o     (q_sym_valid),
       .sym_o           (q_sym),
       .sym_bad_o       (q_sym_bad),
@@ -565,7 +570,7 @@ module rds_feeder #(
       .cut_i           (cut),
       .idle_o          (t_idle),
       .primed_o        (t_primed),
-      .room_i          (t_room),
+      .room_i          (t_room && !hold[t_sym_slot]),
       .sym_valid_o     (t_sym_valid),
       .sym_o           (t_sym),
       .sym_bad_o       (t_sym_bad),

@@ -38,6 +38,7 @@ module rds_feeder_screen #(
 
     // Verdicts of the slots
     output wire [                    1:0] hold_o,
+    output wire [                    1:0] screening_o,
     output wire [                    1:0] filter_o,
     output wire [                    1:0] screened_o,
     output wire [                    1:0] incomplete_o,
@@ -244,6 +245,7 @@ module rds_feeder_screen #(
 
   // A screened job may start once it has passed and its first beats are in
   assign hold_o = screen_reg & ~(pass_reg & primed_i);
+  assign screening_o = wait_reg | ({active_slot_reg, !active_slot_reg} & {2{active_reg}});
   assign filter_o = filter_reg;
   assign screened_o = screen_reg;
   assign incomplete_o = incomplete_reg;

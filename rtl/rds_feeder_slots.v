@@ -48,6 +48,7 @@ module rds_feeder_slots #(
     // Screening of the slot jobs
     output wire                             older_slot_o,
     input  wire [                      1:0] hold_i,
+    input  wire [                      1:0] screening_i,
     input  wire [                      1:0] filter_i,
     input  wire [                      1:0] screened_i,
     input  wire [                      1:0] incomplete_i,
@@ -633,9 +634,10 @@ module rds_feeder_slots #(
       .drop_take_i (list_drop_take)
   );
 
-  // Pick nothing new while a filtered job waits for a place in the full list
+  // Pick nothing new while a job waits in the next-job slot for its verdict,
+  // or while a filtered job waits for a place in the full list
   wire filt_blocked = (filt_live & busy_reg & ~started_reg) != {SLOTS{1'b0}} && !list_room;
-  assign slot_free_o = !busy_reg[alloc_reg] && !filt_blocked;
+  assign slot_free_o = !busy_reg[alloc_reg] && !filt_blocked && (screening_i == {SLOTS{1'b0}});
   assign load_slot_o = alloc_reg;
   assign trap_take_o = cmp_load && trap_valid_i;
 
