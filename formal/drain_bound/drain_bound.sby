@@ -51,9 +51,9 @@ cover: smtbmc --nounroll yices
 proof: smtbmc yices
 
 [script]
-bmc: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -D RDS_TB_DEPTH_LOG2=4 -I . rds_defs.vh rds_core_defs.vh rds_fifo.v rds_feeder_slots.v rds_seq.v rds_max4.v rds_merge.v rds_maxz.v rds_drain_bound_prop.sv --top rds_drain_bound_prop
-cover: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -D RDS_TB_DEPTH_LOG2=4 -I . rds_defs.vh rds_core_defs.vh rds_fifo.v rds_feeder_slots.v rds_seq.v rds_max4.v rds_merge.v rds_maxz.v rds_drain_bound_prop.sv --top rds_drain_bound_prop
-proof: read_slang -D RDS_DRAIN_BOUND_PROOF -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -D RDS_TB_DEPTH_LOG2=4 -I . rds_defs.vh rds_core_defs.vh rds_fifo.v rds_feeder_slots.v rds_seq.v rds_max4.v rds_merge.v rds_maxz.v rds_drain_bound_prop.sv --top rds_drain_bound_prop
+bmc: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -D RDS_TB_DEPTH_LOG2=4 -I . rds_defs.vh rds_core_defs.vh rds_fifo.v rds_feeder_verdicts.v rds_feeder_slots.v rds_seq.v rds_max4.v rds_merge.v rds_maxz.v rds_drain_bound_prop.sv --top rds_drain_bound_prop
+cover: read_slang -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -D RDS_TB_DEPTH_LOG2=4 -I . rds_defs.vh rds_core_defs.vh rds_fifo.v rds_feeder_verdicts.v rds_feeder_slots.v rds_seq.v rds_max4.v rds_merge.v rds_maxz.v rds_drain_bound_prop.sv --top rds_drain_bound_prop
+proof: read_slang -D RDS_DRAIN_BOUND_PROOF -D RDS_NUM_QUEUES=2 -D RDS_QUEUE_W=1 -D RDS_TB_DEPTH_LOG2=4 -I . rds_defs.vh rds_core_defs.vh rds_fifo.v rds_feeder_verdicts.v rds_feeder_slots.v rds_seq.v rds_max4.v rds_merge.v rds_maxz.v rds_drain_bound_prop.sv --top rds_drain_bound_prop
 prep -top rds_drain_bound_prop
 flatten
 memory_map
@@ -73,6 +73,7 @@ opt -fast
 ../../rtl/rds_defs.vh
 ../../rtl/rds_core_defs.vh
 ../../rtl/rds_fifo.v
+../../rtl/rds_feeder_verdicts.v
 ../../rtl/rds_feeder_slots.v
 ../../rtl/rds_seq.v
 ../../rtl/rds_max4.v

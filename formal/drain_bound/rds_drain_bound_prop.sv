@@ -91,6 +91,7 @@ module rds_drain_bound_prop #(
   logic [`RDS_DIAG_W-1:0] unused_commit_last_d;
   logic [`RDS_SCORE_W-1:0] unused_commit_score;
   logic unused_waiting;
+  logic unused_older_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rds_feeder_slots u_slots (
@@ -124,6 +125,13 @@ module rds_drain_bound_prop #(
       .q_idle_i        (q_idle),
       .t_idle_i        (t_idle),
       .cut_o           (unused_cut),
+      .older_slot_o    (unused_older_slot),
+      .hold_i          (2'b00),
+      .screening_i     (2'b00),
+      .filter_i        (2'b00),
+      .screened_i      (2'b00),
+      .incomplete_i    (2'b00),
+      .bound_i         ({(2 * `RDS_SCREEN_BOUND_W) {1'b0}}),
       .slot_ids_o      (unused_slot_ids),
       .slot_sets_o     (unused_slot_sets),
       .id_new_o        (unused_id_new),
@@ -937,6 +945,19 @@ module rds_drain_bound_prop #(
       if (u_seq.job_seen_reg && job_valid) a_offer_held : assert (job[31:0] == job_last[31:0]);
       if (u_slots.offered_reg) a_offered : assert (next_in_start);
       if (u_slots.head_judged_reg) a_head_judged : assert (u_slots.head_valid);
+
+      // No job is screened here, so the verdict list stays empty and the
+      // completion order holds one core token for each started job
+      a_no_filtered : assert (u_slots.filt_reg == 2'b00 && !u_slots.unreported_reg);
+      a_list_empty : assert (u_slots.u_verdicts.alloc_reg == '0 && u_slots.u_verdicts.live_reg == '0);
+      a_order_count : assert (u_slots.u_verdicts.u_order.count_reg == {2'd0, u_slots.u_started.count_reg});
+      a_order_tail : assert (u_slots.u_verdicts.u_order.tail_reg ==
+          4'(u_slots.u_verdicts.u_order.head_reg + u_slots.u_verdicts.u_order.count_reg));
+      for (int k = 0; k < 16; k++) begin
+        if (k < u_slots.u_verdicts.u_order.count_reg) begin
+          assert (!u_slots.u_verdicts.u_order.mem_reg[4'(u_slots.u_verdicts.u_order.head_reg + k)][3]);
+        end
+      end
 
       // The start slot holds the older waiting job, and the next job goes to
       // the start slot unless only that slot waits
