@@ -148,7 +148,8 @@ module rds_feeder_slots #(
   // Filtered job in the list whose start is reported once it fits the group
   // A job validated for a pending partition leaves its slot at once, so the
   // group can pick during the drain, but its queue hears of its start only
-  // after the switch, and no job starts before that report.
+  // after the switch, or as its record leaves, and no job starts before that
+  // report.
   reg unreported_reg;
   reg unreported_next;
   reg [`RDS_CTX_W-1:0] unreported_ctx_reg;
@@ -223,13 +224,14 @@ module rds_feeder_slots #(
   // Verdict list and the order of completions
   wire list_room;
   wire list_empty;
-  wire list_several;
   wire core_turn;
   wire list_head_valid;
   wire [`RDS_CTX_W-1:0] list_head_ctx;
   wire [BOUND_W-1:0] list_head_bound;
   wire list_drop_valid;
   wire [`RDS_CTX_W-1:0] list_drop_ctx;
+  wire list_head_unreported = (list_head_ctx[`RDS_CTX_QUEUE] == unreported_ctx_reg[`RDS_CTX_QUEUE]) &&
+      (list_head_ctx[`RDS_CTX_SEQ] == unreported_ctx_reg[`RDS_CTX_SEQ]);
 
   // Withdraw an offered job in the cycle its squash verdict shows
   // The verdict is a cycle old, so the offer falls on registers alone and
@@ -375,14 +377,6 @@ module rds_feeder_slots #(
       start_next = !start_reg;
       start_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
     end
-    // Report the start of a listed job once it fits, or drop the report with the job
-    if (unreported_reg && unreported_squash_reg) begin
-      unreported_next = 1'b0;
-    end else if (unreported_reg && lead_i && part_steady && (unreported_band_reg == group_band_i)) begin
-      report = 1'b1;
-      unreported_next = 1'b0;
-      start_ctx_next = unreported_ctx_reg;
-    end
     if (busy_reg[start_reg] && !started_reg[start_reg] && cut_reg[start_reg] && filt_live[start_reg] &&
         judged_reg[start_reg] && list_room && !unreported_reg) begin
       // Pass a filtered job into the verdict list in its turn to start
@@ -479,6 +473,17 @@ module rds_feeder_slots #(
         commit_last_d_next = res_i[`RDS_RES_LAST_D_OK] ? res_i[`RDS_RES_LAST_D] : {`RDS_DIAG_W{1'b0}};
         commit_score_next = res_i[`RDS_RES_LAST_D_OK] ? res_i[`RDS_RES_SCORE] : {`RDS_SCORE_W{1'b0}};
       end
+    end
+
+    // Report the start of a listed job once it fits or its record leaves, or
+    // drop the report with the job
+    if (unreported_reg && unreported_squash_reg) begin
+      unreported_next = 1'b0;
+    end else if (unreported_reg && ((lead_i && part_steady && (unreported_band_reg == group_band_i)) ||
+                                    (list_take && list_head_unreported))) begin
+      report = 1'b1;
+      unreported_next = 1'b0;
+      start_ctx_next = unreported_ctx_reg;
     end
   end
 
@@ -622,7 +627,6 @@ module rds_feeder_slots #(
       .push_bound_i(bound_i[start_reg*BOUND_W+:BOUND_W]),
       .room_o      (list_room),
       .empty_o     (list_empty),
-      .several_o   (list_several),
       .core_turn_o (core_turn),
       .core_done_i (res_take),
       .head_valid_o(list_head_valid),
@@ -684,11 +688,8 @@ module rds_feeder_slots #(
   // Jobs that the partition in force still has to run before it may change
   wire [SLOTS-1:0] slot_fits = {slot_band[1] == group_band_i, slot_band[0] == group_band_i};
   // A screened job counts once it may start, a filtered one until it is in the
-  // list, and the list until it is empty. The listed job of a pending
-  // partition, whose start is not yet reported, is the youngest entry and
-  // does not count.
+  // list, and the list until it is empty
   wire [SLOTS-1:0] slot_waits = busy_reg & ~started_reg & ((~cut_reg & ~hold_i) | filt_live) & slot_fits;
-  wire list_waits = unreported_reg ? list_several : !list_empty;
-  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || list_waits;
+  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || !list_empty;
 
 endmodule

@@ -20,7 +20,6 @@ module rds_feeder_verdicts #(
     input  wire [`RDS_SCREEN_BOUND_W-1:0] push_bound_i,
     output wire                           room_o,
     output wire                           empty_o,
-    output wire                           several_o,
 
     // Oldest completion: a core result, or the filtered job at the head
     output wire                           core_turn_o,
@@ -164,7 +163,6 @@ module rds_feeder_verdicts #(
 
   assign room_o = free_found;
   assign empty_o = live_reg == {ENTRIES{1'b0}};
-  assign several_o = (live_reg & (live_reg - 1'b1)) != {ENTRIES{1'b0}};
   assign core_turn_o = order_valid && !order_head[ENTRY_W];
   assign head_valid_o = head_is_entry && head_live && !squash_reg[head_entry];
   assign head_ctx_o = ctx_reg[head_entry];
