@@ -53,6 +53,17 @@ module rds_feeder #(
     input  wire [                  1:0] rsp_err_i,
     input  wire [                  1:0] rsp_last_i,
 
+    // Screening reads
+    output wire                       screen_req_valid_o,
+    input  wire                       screen_req_ready_i,
+    output wire [`RDS_AXI_ADDR_W-1:0] screen_req_addr_o,
+    output wire [               15:0] screen_req_len_o,
+    input  wire                       screen_rsp_valid_i,
+    output wire                       screen_rsp_ready_o,
+    input  wire [`RDS_AXI_DATA_W-1:0] screen_rsp_data_i,
+    input  wire                       screen_rsp_err_i,
+    input  wire                       screen_rsp_last_i,
+
     // Core job and streams
     output wire                       job_valid_o,
     input  wire                       job_ready_i,
@@ -97,8 +108,10 @@ module rds_feeder #(
 
   localparam BEAT_ADDR_W = `RDS_AXI_ADDR_W - 4;
   localparam BEATS_W = 11;
-  localparam IDS = 8;
-  localparam ID_W = 3;
+  // Job numbers must outlast every job a feeder holds at once, so they cover
+  // the slots, the started jobs and the jobs in the verdict list
+  localparam IDS = 32;
+  localparam ID_W = 5;
 
   // Group band width of this leader
   function [1:0] band_of;
@@ -144,6 +157,10 @@ module rds_feeder #(
   wire [1:0] t_load_sub;
   wire [`RDS_COORD_W-1:0] t_load_inwin;
   wire [`RDS_COORD_W-1:0] t_load_len;
+  wire load_screen;
+  wire [`RDS_LIMIT_W-1:0] load_limit;
+  wire load_query_long;
+  wire load_at_once;
 
   // Slots to streams and residue queues
   wire [1:0] cut;
@@ -156,6 +173,19 @@ module rds_feeder #(
   wire [ID_W-1:0] head_id;
   wire [`RDS_CAUSE_W-1:0] head_cause;
   wire rows_ok;
+
+  // Screening of the slot jobs
+  // A job being screened keeps its residues in its slot's buffer, so a
+  // filtered job leaves nothing in the residue queues to drop.
+  wire older_slot;
+  wire [1:0] hold;
+  wire [1:0] screening;
+  wire [1:0] filter;
+  wire [1:0] screened;
+  wire [1:0] incomplete;
+  wire [2*`RDS_SCREEN_BOUND_W-1:0] bound;
+  wire [1:0] q_primed;
+  wire [1:0] t_primed;
 
   // Stream outputs
   wire q_sym_valid;
@@ -243,7 +273,11 @@ module rds_feeder #(
       .t_load_lane_o     (t_load_lane),
       .t_load_sub_o      (t_load_sub),
       .t_load_inwin_o    (t_load_inwin),
-      .t_load_len_o      (t_load_len)
+      .t_load_len_o      (t_load_len),
+      .load_screen_o     (load_screen),
+      .load_limit_o      (load_limit),
+      .load_query_long_o (load_query_long),
+      .load_at_once_o    (load_at_once)
   );
 
   rds_feeder_slots #(
@@ -280,6 +314,13 @@ module rds_feeder #(
       .q_idle_i        (q_idle),
       .t_idle_i        (t_idle),
       .cut_o           (cut),
+      .older_slot_o    (older_slot),
+      .hold_i          (hold),
+      .screening_i     (screening),
+      .filter_i        (filter),
+      .screened_i      (screened),
+      .incomplete_i    (incomplete),
+      .bound_i         (bound),
       .slot_ids_o      (slot_ids),
       .slot_sets_o     (slot_sets),
       .id_new_o        (id_new),
@@ -305,6 +346,52 @@ module rds_feeder #(
       .commit_last_d_o (commit_last_d_o),
       .commit_score_o  (commit_score_o),
       .waiting_o       (waiting_o)
+  );
+
+  rds_feeder_screen #(
+      .BEAT_ADDR_W(BEAT_ADDR_W),
+      .BEATS_W    (BEATS_W)
+  ) u_screen (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_i            (load),
+      .load_slot_i       (load_slot),
+      .load_screen_i     (load_screen),
+      .load_limit_i      (load_limit),
+      .load_query_long_i (load_query_long),
+      .load_at_once_i    (load_at_once),
+      .load_band_i       (load_job[`RDS_JOB_BAND]),
+      .load_alpha_i      (load_alpha),
+      .q_load_beat_addr_i(q_load_beat_addr),
+      .q_load_beats_i    (q_load_beats),
+      .q_load_lane_i     (q_load_lane),
+      .q_load_sub_i      (q_load_sub),
+      .q_load_inwin_i    (q_load_inwin),
+      .q_load_len_i      (q_load_len),
+      .t_load_beat_addr_i(t_load_beat_addr),
+      .t_load_beats_i    (t_load_beats),
+      .t_load_lane_i     (t_load_lane),
+      .t_load_sub_i      (t_load_sub),
+      .t_load_inwin_i    (t_load_inwin),
+      .t_load_len_i      (t_load_len),
+      .older_slot_i      (older_slot),
+      .cut_i             (cut),
+      .primed_i          (q_primed & t_primed),
+      .hold_o            (hold),
+      .screening_o       (screening),
+      .filter_o          (filter),
+      .screened_o        (screened),
+      .incomplete_o      (incomplete),
+      .bound_o           (bound),
+      .req_valid_o       (screen_req_valid_o),
+      .req_ready_i       (screen_req_ready_i),
+      .req_addr_o        (screen_req_addr_o),
+      .req_len_o         (screen_req_len_o),
+      .rsp_valid_i       (screen_rsp_valid_i),
+      .rsp_ready_o       (screen_rsp_ready_o),
+      .rsp_data_i        (screen_rsp_data_i),
+      .rsp_err_i         (screen_rsp_err_i),
+      .rsp_last_i        (screen_rsp_last_i)
   );
 
   rds_feeder_residues #(
@@ -443,7 +530,8 @@ module rds_feeder #(
       .rsp_slot_i      (q_rsp_slot),
       .cut_i           (cut),
       .idle_o          (q_idle),
-      .room_i          (q_room),
+      .primed_o        (q_primed),
+      .room_i          (q_room && !hold[q_sym_slot]),
       .sym_valid_o     (q_sym_valid),
       .sym_o           (q_sym),
       .sym_bad_o       (q_sym_bad),
@@ -481,7 +569,8 @@ module rds_feeder #(
       .rsp_slot_i      (t_rsp_slot),
       .cut_i           (cut),
       .idle_o          (t_idle),
-      .room_i          (t_room),
+      .primed_o        (t_primed),
+      .room_i          (t_room && !hold[t_sym_slot]),
       .sym_valid_o     (t_sym_valid),
       .sym_o           (t_sym),
       .sym_bad_o       (t_sym_bad),
