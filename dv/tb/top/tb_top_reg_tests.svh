@@ -63,7 +63,7 @@
     // Unlisted addresses in the global area
     sw.bus.check(16'h000C, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x000C"});
     sw.bus.check(16'h004C, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x004C"});
-    sw.bus.check(16'h00B0, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x00B0"});
+    sw.bus.check(16'h00B8, 32'hFFFF_FFFF, 32'h0, {phase, " unlisted 0x00B8"});
   endtask
 
   // Queue registers that a queue reset clears
@@ -413,7 +413,7 @@
 
   // Addresses that the map does not list, near and far from the listed ones
   function automatic void unlisted_addresses(ref logic [15:0] addresses[$]);
-    addresses = '{16'h000C, 16'h0018, 16'h001C, 16'h0028, 16'h003C, 16'h0048, 16'h007C, 16'h00B0,
+    addresses = '{16'h000C, 16'h0018, 16'h001C, 16'h0028, 16'h003C, 16'h0048, 16'h007C, 16'h00B8,
                   16'h00FC, 16'h0100, 16'h0110, 16'h0144, 16'h0FFC, 16'h1400, 16'h1414, 16'h1424,
                   16'h1800, 16'h2000, 16'h2044, 16'h3000, 16'h3FFC, 16'h4408, 16'h440C, 16'h441C,
                   16'h4440, 16'h4444, 16'h4460, 16'h4800, 16'h4C00, 16'h5000, 16'h5404, 16'h8000,
@@ -539,7 +539,7 @@
     sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, ignored_before, "STAT_IGNORED at the end");
 
     // Jobs on the set published through the unlisted bits, one with every reserved
-    // descriptor bit set
+    // descriptor bit set and a limit of all ones, which a job without SCREEN ignores
     sw.bus.write(`RDS_REG_CTRL, 32'h1);
     sw.queue_setup(0, 4, 4, 0);
     sw.start_pollers();
@@ -548,7 +548,6 @@
     job.name = "reserved_bits";
     sw.enqueue(job, 1'b1);
     slot = sw.desc_slot(0, job.index);
-    memory.write_byte(slot, memory.read_byte(slot) | 8'h80);
     memory.write_byte(slot + 1, memory.read_byte(slot + 1) | 8'hF8);
     for (int k = 44; k < 48; k++) memory.write_byte(slot + k, 8'hFF);
     for (int k = 60; k < 64; k++) memory.write_byte(slot + k, 8'hFF);

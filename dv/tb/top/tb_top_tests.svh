@@ -442,6 +442,8 @@
     sw.bus.check(`RDS_REG_STAT_PUBLISH_REJECTS, 32'hFFFF_FFFF, 32'h0, "STAT_PUBLISH_REJECTS");
     sw.bus.check(`RDS_REG_STAT_IGNORED, 32'hFFFF_FFFF, 32'h0, "STAT_IGNORED");
     sw.bus.check(`RDS_REG_STAT_TRAPS, 32'hFFFF_FFFF, 32'h0, "STAT_TRAPS");
+    sw.bus.check(`RDS_REG_STAT_SCREENED, 32'hFFFF_FFFF, 32'h0, "STAT_SCREENED");
+    sw.bus.check(`RDS_REG_STAT_FILTERED, 32'hFFFF_FFFF, 32'h0, "STAT_FILTERED");
     for (int s = 0; s < SETS; s++)
     sw.bus.check(`RDS_REG_SET_STATUS + 16'(4 * s), 32'h3FF, 32'h0, "SET_STATUS");
     for (int q = 0; q < QUEUES; q++) begin

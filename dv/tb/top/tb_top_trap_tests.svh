@@ -264,6 +264,7 @@
     sw.bus.read(`RDS_REG_STAT_JOBS, value);
     if (value != records)
       record_error($sformatf("%s: STAT_JOBS %0d, %0d records seen", phase, value, records));
+    sw.check_screen_counts(phase);
     sw.bus.read(`RDS_REG_STAT_TRAPS, value);
     $display("tb_top: %s: STAT_TRAPS %0d, %0d halts caused", phase, value, traps_caused);
     if (value != traps_caused)

@@ -77,6 +77,9 @@ package top_tb_pkg;
     CPL_MTE_OK,
     CPL_BONUS,
     CPL_TB,
+    CPL_FILTERED,
+    CPL_SCREENED,
+    CPL_INCOMPLETE,
     CPL_TAG,
     CPL_LAST_D,
     CPL_INDEX,
@@ -97,6 +100,7 @@ package top_tb_pkg;
     CPL_CELLS,
     CPL_START_I,
     CPL_START_J,
+    CPL_BOUND,
     CPL_RESERVED,
     CPL_FIELDS
   } cpl_field_t;
@@ -111,6 +115,9 @@ package top_tb_pkg;
       CPL_MTE_OK: return "MTE_OK";
       CPL_BONUS: return "BONUS";
       CPL_TB: return "TB";
+      CPL_FILTERED: return "FILTERED";
+      CPL_SCREENED: return "SCREENED";
+      CPL_INCOMPLETE: return "INCOMPLETE";
       CPL_TAG: return "TAG";
       CPL_LAST_D: return "LAST_D";
       CPL_INDEX: return "INDEX";
@@ -131,6 +138,7 @@ package top_tb_pkg;
       CPL_CELLS: return "CELLS";
       CPL_START_I: return "START_I";
       CPL_START_J: return "START_J";
+      CPL_BOUND: return "BOUND";
       default: return "RESERVED";
     endcase
   endfunction
@@ -153,6 +161,9 @@ package top_tb_pkg;
         CPL_MTE_OK: return longint'(record[`RDS_CPL_MTE_OK]);
         CPL_BONUS: return longint'(record[`RDS_CPL_BONUS]);
         CPL_TB: return longint'(record[`RDS_CPL_TB]);
+        CPL_FILTERED: return longint'(record[`RDS_CPL_FILTERED]);
+        CPL_SCREENED: return longint'(record[`RDS_CPL_SCREENED]);
+        CPL_INCOMPLETE: return longint'(record[`RDS_CPL_INCOMPLETE]);
         CPL_TAG: return longint'(record[`RDS_CPL_TAG]);
         CPL_LAST_D: return longint'(record[`RDS_CPL_LAST_D]);
         CPL_INDEX: return longint'(record[`RDS_CPL_INDEX]);
@@ -173,8 +184,9 @@ package top_tb_pkg;
         CPL_CELLS: return longint'(record[`RDS_CPL_CELLS]);
         CPL_START_I: return longint'(record[`RDS_CPL_START_I]);
         CPL_START_J: return longint'(record[`RDS_CPL_START_J]);
+        CPL_BOUND: return longint'(record[`RDS_CPL_BOUND]);
         default:
-        return longint'({record[15:11], record[95:84]}) | longint'(|record[511:448]) << 17;
+        return longint'({record[15:14], record[95:84]}) | longint'(|record[511:480]) << 14;
       endcase
     endfunction
   endclass
@@ -474,6 +486,8 @@ package top_tb_pkg;
     int n;
     longint unsigned result_base;
     int result_size;
+    int screen;
+    int limit;
 
     logic [`RDS_DESC_W-1:0] desc;
     logic [`RDS_CPL_W-1:0] expect_record;
@@ -492,6 +506,7 @@ package top_tb_pkg;
       bits[`RDS_DESC_ALPHA] = alphabet[0];
       bits[`RDS_DESC_BAND] = band[1:0];
       bits[`RDS_DESC_ZDROP_EN] = zdrop_en[0];
+      bits[`RDS_DESC_SCREEN] = screen[0];
       bits[`RDS_DESC_SET] = set[2:0];
       bits[`RDS_DESC_TAG] = tag[15:0];
       bits[`RDS_DESC_ZDROP] = zdrop[15:0];
@@ -504,6 +519,7 @@ package top_tb_pkg;
       bits[`RDS_DESC_TARGET_START] = target_start;
       bits[`RDS_DESC_QUERY_LEN] = m[15:0];
       bits[`RDS_DESC_TARGET_LEN] = n[15:0];
+      bits[`RDS_DESC_LIMIT] = limit[15:0];
       bits[`RDS_DESC_RESULT_BASE] = result_base;
       bits[`RDS_DESC_RESULT_SIZE] = result_size;
       return bits;
@@ -511,10 +527,25 @@ package top_tb_pkg;
 
     function string describe();
       string extra = traceback ? " traceback" : "";
+      if (screen) extra = {extra, $sformatf(" screen E=%0d", limit)};
       return $sformatf("%s %s %s%s M=%0d N=%0d set=%0d", name, mode_name(mode),
                        alphabet_name(alphabet), extra, m, n, set);
     endfunction
   endclass
+
+  // Screening outcome of a record, as text for progress lines
+  function automatic string screen_outcome(logic [`RDS_CPL_W-1:0] record);
+    if (!cpl_field(record, CPL_SCREENED)) return "not screened";
+    if (cpl_field(record, CPL_FILTERED))
+      return $sformatf("filtered, B=%0d", cpl_field(record, CPL_BOUND));
+    return $sformatf("passed%s, B=%0d", cpl_field(record, CPL_INCOMPLETE) ? " incomplete" : "",
+                     cpl_field(record, CPL_BOUND));
+  endfunction
+
+  // Length difference D of the column and row axes
+  function automatic int length_gap(int m, int n);
+    return m > n ? m - n : n - m;
+  endfunction
 
   // Error reports and the verdict
   class reporter;
@@ -652,6 +683,8 @@ package top_tb_pkg;
     map.push_back(reg_entry("STAT_PUBLISH_REJECTS", 16'h00A4, 32'h0, 32'h0));
     map.push_back(reg_entry("STAT_IGNORED", 16'h00A8, 32'h0, 32'h0));
     map.push_back(reg_entry("STAT_TRAPS", 16'h00AC, 32'h0, 32'h0));
+    map.push_back(reg_entry("STAT_SCREENED", 16'h00B0, 32'h0, 32'h0));
+    map.push_back(reg_entry("STAT_FILTERED", 16'h00B4, 32'h0, 32'h0));
 
     // Queue registers
     for (int q = 0; q < 16; q++) begin
@@ -722,6 +755,8 @@ package top_tb_pkg;
                             16'h00A4);
     count += define_differs("RDS_REG_STAT_IGNORED", `RDS_REG_STAT_IGNORED, 16'h00A8);
     count += define_differs("RDS_REG_STAT_TRAPS", `RDS_REG_STAT_TRAPS, 16'h00AC);
+    count += define_differs("RDS_REG_STAT_SCREENED", `RDS_REG_STAT_SCREENED, 16'h00B0);
+    count += define_differs("RDS_REG_STAT_FILTERED", `RDS_REG_STAT_FILTERED, 16'h00B4);
     count += define_differs("RDS_REG_QUEUE", `RDS_REG_QUEUE, 16'h1000);
     count += define_differs("RDS_REG_QUEUE_STRIDE", `RDS_REG_QUEUE_STRIDE, 16'h0040);
     count += define_differs("RDS_REG_MATRIX", `RDS_REG_MATRIX, 16'h4000);

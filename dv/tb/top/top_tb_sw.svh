@@ -35,6 +35,9 @@
     longint unsigned sequence_next = SEQUENCE_BASE;
     longint unsigned result_next = RESULT_BASE;
 
+    // Screened records the model gave against the record rules
+    int model_doubts = 0;
+
     // Pollers
     bit pollers_run = 1'b0;
     int pollers_alive = 0;
@@ -261,6 +264,92 @@
       return job;
     endfunction
 
+    // Ask for screening against a limit E
+    function void add_screen(job_item job, int limit);
+      job.screen = 1;
+      job.limit = limit;
+    endfunction
+
+    // Screened global job of exact lengths, on the standard set of its alphabet. A related
+    // target is the query with a few edits, cut or padded to n.
+    function job_item screened_pair(int queue_id, string name, int alphabet, int m, int n,
+                                    bit related, int limit);
+      int query[];
+      int target[];
+      int grown;
+      job_item job;
+      random_sequence(rng, alphabet, m, query);
+      if (related) begin
+        mutate(rng, alphabet, 4, query, target);
+        grown = target.size();
+        target = new[n] (target);
+        for (int j = grown; j < n; j++) target[j] = alphabet ? rng.below(ALPHA) : rng.below(4);
+      end else begin
+        random_sequence(rng, alphabet, n, target);
+      end
+      job = make_job(queue_id, name, `RDS_MODE_GLOBAL, alphabet, alphabet, query, target);
+      add_screen(job, limit);
+      return job;
+    endfunction
+
+    // Screened job whose length difference exceeds its limit, so it is filtered at once
+    function job_item screened_at_once(int queue_id, string name, int alphabet, int limit,
+                                       int shorter);
+      int longer = shorter + limit + 1 + rng.below(20);
+      job_item job;
+      if (rng.chance(50)) job = screened_pair(queue_id, name, alphabet, shorter, longer, 1'b0, limit);
+      else job = screened_pair(queue_id, name, alphabet, longer, shorter, 1'b0, limit);
+      return job;
+    endfunction
+
+    // Check the model's record of a screened job against the record rules, so that a model
+    // doubt shows before the RTL is blamed
+    function int screen_doubts(job_item job);
+      logic [`RDS_CPL_W-1:0] record = job.expect_record;
+      int doubts = 0;
+      int gap = length_gap(job.m, job.n);
+      string where = $sformatf("queue %0d job %0d (%s)", job.queue, job.index, job.describe());
+      longint bound = cpl_field(record, CPL_BOUND);
+      bit screened = cpl_field(record, CPL_SCREENED) != 0;
+      bit filtered = cpl_field(record, CPL_FILTERED) != 0;
+      bit dispatch_trap = cpl_field(record, CPL_TRAPPED) && !cpl_field(record, CPL_LAST_OK) &&
+          cpl_field(record, CPL_CAUSE) inside {`RDS_CAUSE_DESC, `RDS_CAUSE_SET};
+
+      // A descriptor read error and a sequence read error at anti-diagonal 0 look alike
+      bit read_at_start = cpl_field(record, CPL_TRAPPED) && !cpl_field(record, CPL_LAST_OK) &&
+          cpl_field(record, CPL_CAUSE) == `RDS_CAUSE_AXI_READ;
+      if (job.expect_parked) return 0;
+      if (!job.screen || dispatch_trap || (read_at_start && !screened)) begin
+        if (screened || filtered || cpl_field(record, CPL_INCOMPLETE) || bound != 0) begin
+          $display("tb_top: model doubt: %s is not screened but its record has %s", where,
+                   screen_outcome(record));
+          doubts++;
+        end
+        return doubts;
+      end
+      if (!screened) begin
+        $display("tb_top: model doubt: %s asks for screening but SCREENED is clear", where);
+        return 1;
+      end
+      if (filtered) begin
+        for (int field = 0; field < CPL_FIELDS; field++)
+        if (!(field inside {CPL_FILTERED, CPL_SCREENED, CPL_BOUND, CPL_TAG, CPL_INDEX, CPL_SEQ,
+                            CPL_QUEUE}) && cpl_field(record, field) != 0) begin
+          $display("tb_top: model doubt: %s filtered with %s = %0d", where, cpl_field_name(field),
+                   cpl_field(record, field));
+          doubts++;
+        end
+        if (gap > job.limit ? bound != gap : bound != job.limit + 1) begin
+          $display("tb_top: model doubt: %s filtered with B = %0d, D = %0d", where, bound, gap);
+          doubts++;
+        end
+      end else if (bound > job.limit || bound < gap) begin
+        $display("tb_top: model doubt: %s passed with B = %0d, D = %0d", where, bound, gap);
+        doubts++;
+      end
+      return doubts;
+    endfunction
+
     // Give a job a result buffer that holds every record
     function void add_traceback(job_item job, int size = 0);
       job.traceback = 1;
@@ -288,6 +377,7 @@
       job.expect_ops_addr = rds_dpi_rec_addr();
       job.ops_undefined = rds_dpi_rec_undefined() != 0;
       job.expect_ready = 1'b1;
+      if (job.screen) model_doubts += screen_doubts(job);
     endfunction
 
     // Write the descriptor into its ring slot
@@ -435,6 +525,28 @@
                vif.cycle);
     endtask
 
+    // STAT_SCREENED and STAT_FILTERED against the records seen
+    task check_screen_counts(string phase);
+      logic [31:0] value;
+      int screened = 0;
+      int filtered = 0;
+      for (int q = 0; q < QUEUES; q++)
+      for (int k = 0; k < finished[q].size(); k++) begin
+        screened += int'(cpl_field(finished[q][k].expect_record, CPL_SCREENED));
+        filtered += int'(cpl_field(finished[q][k].expect_record, CPL_FILTERED));
+      end
+      bus.read(`RDS_REG_STAT_SCREENED, value);
+      if (value != screened)
+        report.error($sformatf("%s: STAT_SCREENED %0d, %0d screened records seen", phase, value,
+                               screened));
+      bus.read(`RDS_REG_STAT_FILTERED, value);
+      if (value != filtered)
+        report.error($sformatf("%s: STAT_FILTERED %0d, %0d filtered records seen", phase, value,
+                               filtered));
+      if (screened > 0 || filtered > 0)
+        $display("tb_top: %s: %0d screened and %0d filtered records", phase, screened, filtered);
+    endtask
+
     // Statistics against the records seen, for runs without squashes
     task check_statistics(string phase);
       logic [31:0] value;
@@ -448,6 +560,7 @@
         trapped += int'(cpl_field(finished[q][k].expect_record, CPL_TRAPPED));
         records++;
       end
+      check_screen_counts(phase);
       for (int a = 0; a < ARRAYS; a++) begin
         bus.read(`RDS_REG_STAT_CELLS + 16'(4 * a), value);
         cells_counted += value;
