@@ -296,10 +296,9 @@
     function job_item screened_at_once(int queue_id, string name, int alphabet, int limit,
                                        int shorter);
       int longer = shorter + limit + 1 + rng.below(20);
-      job_item job;
-      if (rng.chance(50)) job = screened_pair(queue_id, name, alphabet, shorter, longer, 1'b0, limit);
-      else job = screened_pair(queue_id, name, alphabet, longer, shorter, 1'b0, limit);
-      return job;
+      if (rng.chance(50))
+        return screened_pair(queue_id, name, alphabet, shorter, longer, 1'b0, limit);
+      return screened_pair(queue_id, name, alphabet, longer, shorter, 1'b0, limit);
     endfunction
 
     // Check the model's record of a screened job against the record rules, so that a model
