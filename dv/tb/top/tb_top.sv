@@ -215,6 +215,7 @@ module tb_top;
   `include "tb_top_close_tests.svh"
   `include "tb_top_stats_tests.svh"
   `include "tb_top_lane_tests.svh"
+  `include "tb_top_screen_tests.svh"
 
   initial begin
     int poll_gap;
@@ -414,6 +415,33 @@ module tb_top;
       join
       "top_lane_edges": fork
         test_lane_edges();
+      join
+      "top_screen_mixed": fork
+        test_screen_mixed();
+      join
+      "top_screen_desc": fork
+        test_screen_desc();
+      join
+      "top_screen_read_error": fork
+        test_screen_read_error();
+      join
+      "top_screen_squash": fork
+        test_screen_squash();
+      join
+      "top_screen_list_full": fork
+        test_screen_list_full();
+      join
+      "top_screen_reconf": fork
+        test_screen_reconf();
+      join
+      "top_screen_publish": fork
+        test_screen_publish();
+      join
+      "top_screen_reset_mid": fork
+        test_screen_reset_mid();
+      join
+      "top_screen_random": fork
+        test_screen_random();
       join
       default: report.fail({"unknown test ", test_name});
     endcase
