@@ -555,6 +555,9 @@
     end
     next_job = screen_mix_job(0, KIND_PASS, `RDS_BAND_64, 160, "_next");
     sw.enqueue(next_job);
+
+    // Coalescing counts filtered records, so the tenth record sets the pending bit
+    sw.bus.write(queue_reg(0, `RDS_QREG_COALESCE), 32'(FILTERED_JOBS + 1));
     sw.doorbell(0);
     long_slot = sw.cpl_slot(0, long_job.seq);
     next_desc = sw.desc_slot(0, next_job.index);
@@ -583,6 +586,7 @@
       record_error($sformatf("the job behind the nine was fetched at %0d, before the long record",
                              memory.read_issued[next_desc]));
     sw.drain("nine filtered jobs");
+    sw.bus.check(`RDS_REG_IRQ_STATUS, 32'h1, 32'h1, "pending bit after ten records, nine filtered");
 
     // Records in ring order, the long one first
     for (int k = 0; k < FILTERED_JOBS; k++) begin
