@@ -45,6 +45,7 @@ package top_tb_pkg;
     input int group_width
   );
   import "DPI-C" function int rds_dpi_cpl_word(input int index);
+  import "DPI-C" function string rds_dpi_run_error();
   import "DPI-C" function int rds_dpi_rec_count();
   import "DPI-C" function longint rds_dpi_rec_addr();
   import "DPI-C" function int rds_dpi_rec_word(input int index);

@@ -365,8 +365,8 @@
                                        job.index % 65536, job.seq % 65536,
                                        group_width[home[job.queue]]);
       if (status < 0) begin
-        report.error($sformatf("model refused job %0d of queue %0d (%s)", job.index, job.queue,
-                               job.describe()));
+        report.error($sformatf("model refused job %0d of queue %0d (%s): %s", job.index, job.queue,
+                               job.describe(), rds_dpi_run_error()));
         return;
       end
       job.expect_parked = (status == 1);
