@@ -539,6 +539,8 @@
     longint unsigned long_slot;
     longint unsigned next_desc;
     longint start;
+    longint last_judged = -1;
+    longint busy_end;
     int fetch_polls = 0;
     bit met;
     sw.bring_up();
@@ -561,6 +563,8 @@
     sw.doorbell(0);
     long_slot = sw.cpl_slot(0, long_job.seq);
     next_desc = sw.desc_slot(0, next_job.index);
+    busy_end = long_job.m + long_job.n - 1;
+    start = axil.cycle;
 
     // Every filtered job is picked, the job behind them is not
     sw.bus.poll(queue_reg(0, `RDS_QREG_FETCH), 32'hFFFF, 32'(FILTERED_JOBS + 1), 12000, met, value);
@@ -568,22 +572,29 @@
       record_error($sformatf("FETCH.INDEX reads %0d, the nine filtered jobs were not all picked",
                              value[15:0]));
     $display("tb_top: nine filtered jobs picked by cycle %0d", axil.cycle);
-    start = axil.cycle;
-    while (!memory.write_issued.exists(long_slot) && axil.cycle - start < 20000) begin
-      sw.bus.read(queue_reg(0, `RDS_QREG_FETCH), value);
+
+    // Until the long job's forward pass ends no place of the list can free. FETCH is judged only
+    // where a STAT_BUSY read after it shows the pass still running.
+    forever begin
+      logic [31:0] busy;
+      longint fetch_cycle;
+      sw.bus.read_at(queue_reg(0, `RDS_QREG_FETCH), value, fetch_cycle);
+      sw.bus.read(`RDS_REG_STAT_BUSY, busy);
+      if (busy >= busy_end || axil.cycle - start > 30000) break;
       fetch_polls++;
-      if (!memory.write_issued.exists(long_slot) && value[15:0] != FILTERED_JOBS + 1) begin
-        record_error($sformatf("FETCH.INDEX reads %0d before the long job's record", value[15:0]));
+      last_judged = fetch_cycle;
+      if (value[15:0] != FILTERED_JOBS + 1) begin
+        record_error($sformatf("FETCH.INDEX reads %0d while the long pass runs, STAT_BUSY %0d",
+                               value[15:0], busy));
         break;
       end
       repeat (50) @(posedge clk);
     end
-    $display("tb_top: long job's record issued at %0d, FETCH read %0d times before it",
-             memory.write_issued.exists(long_slot) ? memory.write_issued[long_slot] : -1,
-             fetch_polls);
-    if (memory.read_issued.exists(next_desc) && memory.write_issued.exists(long_slot) &&
-        memory.read_issued[next_desc] < memory.write_issued[long_slot])
-      record_error($sformatf("the job behind the nine was fetched at %0d, before the long record",
+    $display("tb_top: FETCH read %0d times before the long pass ended, last at %0d", fetch_polls,
+             last_judged);
+    if (fetch_polls == 0) record_error("the long job's pass ended before FETCH could be judged");
+    if (memory.read_issued.exists(next_desc) && memory.read_issued[next_desc] <= last_judged)
+      record_error($sformatf("the job behind the nine was fetched at %0d while the long job ran",
                              memory.read_issued[next_desc]));
     sw.drain("nine filtered jobs");
     sw.bus.check(`RDS_REG_IRQ_STATUS, 32'h1, 32'h1, "pending bit after ten records, nine filtered");
