@@ -66,7 +66,8 @@ module rds_top (
 
   localparam integer ARRAYS = `RDS_NUM_ARRAYS;
   localparam integer QUEUES = `RDS_NUM_QUEUES;
-  localparam integer REQUESTERS = 2 * ARRAYS + 1;
+  localparam integer SCREEN_FIRST = 2 * ARRAYS + 1;
+  localparam integer REQUESTERS = SCREEN_FIRST + ARRAYS;
   localparam integer COMMITS = 2 * ARRAYS;
   localparam integer TB_COMMIT = ARRAYS;
   localparam integer ADDR_W = `RDS_AXI_ADDR_W;
@@ -76,7 +77,8 @@ module rds_top (
   localparam integer SCORE_W = `RDS_SCORE_W;
   localparam integer GAPS_W = 4 * `RDS_GAP_W;
 
-  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a
+  // Read requesters: 0 descriptors, 1 + 2a and 2 + 2a the two job slots of array a,
+  // 9 + a the screening reads of feeder a
   wire [REQUESTERS-1:0] req_valid;
   wire [REQUESTERS-1:0] req_ready;
   wire [REQUESTERS*ADDR_W-1:0] req_addr;
@@ -385,8 +387,10 @@ module rds_top (
   );
 
   rds_rdma #(
-      .REQUESTERS(REQUESTERS),
-      .LEN_W     (LEN_W)
+      .REQUESTERS  (REQUESTERS),
+      .LEN_W       (LEN_W),
+      .SCREEN_FIRST(SCREEN_FIRST),
+      .SCREENERS   (ARRAYS)
   ) u_rdma (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -419,6 +423,7 @@ module rds_top (
   generate
     for (a = 0; a < ARRAYS; a = a + 1) begin : g_feeder
       localparam integer SREQ = 1 + 2 * a;
+      localparam integer PREQ = SCREEN_FIRST + a;
 
       rds_feeder #(
           .ARRAY(a)
@@ -460,6 +465,15 @@ module rds_top (
           .rsp_data_i      (rsp_data[SREQ*DATA_W+:2*DATA_W]),
           .rsp_err_i       (rsp_err[SREQ+:2]),
           .rsp_last_i      (rsp_last[SREQ+:2]),
+          .screen_req_valid_o(req_valid[PREQ]),
+          .screen_req_ready_i(req_ready[PREQ]),
+          .screen_req_addr_o (req_addr[PREQ*ADDR_W+:ADDR_W]),
+          .screen_req_len_o  (req_len[PREQ*LEN_W+:LEN_W]),
+          .screen_rsp_valid_i(rsp_valid[PREQ]),
+          .screen_rsp_ready_o(rsp_ready[PREQ]),
+          .screen_rsp_data_i (rsp_data[PREQ*DATA_W+:DATA_W]),
+          .screen_rsp_err_i  (rsp_err[PREQ]),
+          .screen_rsp_last_i (rsp_last[PREQ]),
           .job_valid_o     (job_valid[a]),
           .job_ready_i     (job_ready[a]),
           .job_o           (job[a*`RDS_JOB_W+:`RDS_JOB_W]),
