@@ -11,6 +11,7 @@ dv/checkers/rds_maxz_chk.sv
 dv/checkers/rds_feeder_chk.sv
 dv/checkers/rds_feeder_slots_chk.sv
 dv/checkers/rds_feeder_residues_chk.sv
+dv/checkers/rds_prefilter_chk.sv
 dv/checkers/rds_fifo_chk.sv
 dv/checkers/rds_profile_chk.sv
 dv/checkers/rds_rdma_chk.sv
