@@ -242,6 +242,8 @@
       6: begin
         sw.add_traceback(job);
         job.result_base += 2;
+        memory.fill(job.result_base, job.result_size, GUARD_BYTE);
+        memory.mark_writable(job.result_base, job.result_size);
         return "traceback with result base not a multiple of 4";
       end
       7: begin
