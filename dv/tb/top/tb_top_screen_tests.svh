@@ -652,10 +652,15 @@
     sw.bus.poll(`RDS_REG_PART_STATUS, 32'h107, `RDS_PART_128_64_64, 20000, met, value);
     switched = axil.cycle;
     if (!met) record_error($sformatf("128+64+64 not in force: PART_STATUS 0x%03h", value));
-    foreach (verdicts[k])
-    if (!written_since(verdicts[k], since) ||
-        memory.write_issued[sw.cpl_slot(0, verdicts[k].seq)] > switched)
-      report.mismatch(verdicts[k], "verdict written before the switch", 1, 0);
+    foreach (verdicts[k]) begin
+      longint unsigned slot = sw.cpl_slot(0, verdicts[k].seq);
+      longint issued = written_since(verdicts[k], since) ? memory.write_issued[slot] : -1;
+      $display("tb_top: waiting verdict %0d issued at %0d, change seen in force at %0d",
+               verdicts[k].index, issued, switched);
+      if (issued < 0 || issued > switched)
+        report.mismatch(verdicts[k], "record issue cycle, by the change in force", switched,
+                        issued);
+    end
     if (written_since(screening, since))
       report.mismatch(screening, "record of a squashed-back job before the switch", 0, 1);
     memory.release_held_reads();
