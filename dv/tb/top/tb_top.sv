@@ -215,6 +215,7 @@ module tb_top;
   `include "tb_top_close_tests.svh"
   `include "tb_top_stats_tests.svh"
   `include "tb_top_lane_tests.svh"
+  `include "tb_top_screen_targets.svh"
 
   initial begin
     int poll_gap;
@@ -414,6 +415,10 @@ module tb_top;
       join
       "top_lane_edges": fork
         test_lane_edges();
+      join
+      "top_screen_rate", "top_screen_util", "top_screen_util_short", "top_screen_traffic",
+          "top_screen_return", "top_screen_trap_latency": fork
+        run_screen_test(test_name);
       join
       default: report.fail({"unknown test ", test_name});
     endcase
