@@ -780,7 +780,8 @@
     end
     foreach (beat_notes[k]) begin
       longint unsigned key = beat_notes[k].addr >> 4;
-      if (beat_notes[k].cycle >= since && !first_in.exists(key)) first_in[key] = beat_notes[k].cycle;
+      if (beat_notes[k].cycle >= since && !first_in.exists(key))
+        first_in[key] = beat_notes[k].cycle;
     end
     foreach (first_in[key])
     if (need.exists(key) && need[key] <= trap_d && first_in[key] + trap_d - need[key] > bound)
@@ -822,8 +823,8 @@
     expect_trap_halt(job, 30000);
 
     // Fault point
-    trap_d = cpl_field(job.expect_record, CPL_LAST_OK) ? cpl_field(job.expect_record, CPL_LAST_D) + 1
-        : 0;
+    trap_d = cpl_field(job.expect_record, CPL_LAST_OK) ?
+        int'(cpl_field(job.expect_record, CPL_LAST_D)) + 1 : 0;
     descriptor_at = descriptor_done(job, since);
     sequence_at = first_arrival_bound(job, trap_d, since);
     if (trap_d > 0 && advance_latest(base, trap_d - 1) >= 0)
