@@ -280,8 +280,11 @@
     read_busy(0, busy_before);
     enqueue_screened(job, limit);
     compare_walk(job, walk);
+    watch_job(job);
     sw.doorbell(0);
     sw.drain(job.name);
+    show_stream_reads(job);
+    unwatch_all();
 
     // Time the walk between the ports
     cycles = memory.write_issued[sw.cpl_slot(0, job.seq)] -
@@ -294,6 +297,29 @@
       record_error($sformatf("%s: STAT_BUSY[0] rose %0d for a filtered job", job.describe(),
                              busy_after - busy_before));
   endtask
+
+  // Read bursts of a job's sequences: how many, how long, and how many were open at once
+  function automatic void show_stream_reads(job_item job);
+    int bursts = 0;
+    int beats = 0;
+    int widest = 0;
+    longint first_issue = -1;
+    longint last_done = -1;
+    foreach (read_bursts[k]) begin
+      int open = 0;
+      bursts++;
+      beats += read_bursts[k].beats;
+      if (first_issue < 0 || read_bursts[k].issued < first_issue) first_issue = read_bursts[k].issued;
+      if (read_bursts[k].done > last_done) last_done = read_bursts[k].done;
+      foreach (read_bursts[other])
+      if (read_bursts[other].issued <= read_bursts[k].issued &&
+          (read_bursts[other].done < 0 || read_bursts[other].done > read_bursts[k].issued))
+        open++;
+      if (open > widest) widest = open;
+    end
+    $display("tb_top: %s: %0d read bursts of its descriptor and sequences, %0d beats, at most %0d open, issued from %0d, last in at %0d",
+             job.name, bursts, beats, widest, first_issue, last_done);
+  endfunction
 
   // Two short and two long walks on the group of array 0 at one width
   task automatic rate_round(logic [2:0] code, int width, ref int misses);
@@ -441,10 +467,29 @@
     window_share = 100.0 * useful_window / (real'(ARRAYS * PES) * real'(window_end - window_start));
     run_share = 100.0 * useful_total / (real'(ARRAYS * PES) * real'(run_end - run_start));
 
+    // Cycles of each passed job beyond its anti-diagonals, from the previous completion
     for (int a = 0; a < ARRAYS; a++) begin
+      longint previous = sw.first_doorbell[a];
+      longint first_extra = -1;
+      longint later_extra = 0;
+      int later_jobs = 0;
+      for (int k = 0; k < sw.finished[a].size(); k++) begin
+        job_item job = sw.finished[a][k];
+        longint extra = job.done_cycle - previous - (job.m + job.n - 1);
+        if (!screen_filtered(job)) begin
+          if (first_extra < 0) begin
+            first_extra = extra;
+          end else begin
+            later_extra += extra;
+            later_jobs++;
+          end
+        end
+        previous = job.done_cycle;
+      end
       sw.bus.read(`RDS_REG_STAT_BUSY + 16'(4 * a), busy);
-      $display("tb_top: array %0d: %0d records, STAT_BUSY %0d cycles", a, sw.finished[a].size(),
-               busy);
+      $display("tb_top: array %0d: %0d records, STAT_BUSY %0d cycles, first job %0d cycles beyond its anti-diagonals, later jobs %0d on average",
+               a, sw.finished[a].size(), busy, first_extra,
+               later_jobs > 0 ? later_extra / later_jobs : 0);
     end
     $display("tb_top: screening load: %0d jobs passed, %0d filtered", passed, filtered);
     verdict = window_share >= SCREEN_UTIL_TARGET ? "PASS" : "FAIL";
@@ -566,6 +611,7 @@
   job_item ready_jobs[$];
   string ready_labels[$];
   int ready_figures[$];
+  job_item filtered_firsts[$];
 
   // Latest arrival before a cycle of a beat, or -1
   function automatic longint arrival_before(longint unsigned addr, longint since, longint limit);
@@ -629,6 +675,7 @@
       job = filtered_first(wide_queue, `RDS_BAND_128);
       enqueue_screened(job, 10);
       if (!screen_filtered(job)) record_error($sformatf("the model passes %s", job.describe()));
+      filtered_firsts.push_back(job);
       watch_job(job);
       job = full_job(wide_queue, "wide", drain_length, `RDS_BAND_128);
       enqueue_full(job);
@@ -656,6 +703,7 @@
         job = filtered_first(a, `RDS_BAND_64);
         enqueue_screened(job, 10);
         if (!screen_filtered(job)) record_error($sformatf("the model passes %s", job.describe()));
+        filtered_firsts.push_back(job);
         watch_job(job);
         job = full_job(a, "after", AFTER_LENGTH, `RDS_BAND_64);
         enqueue_full(job);
@@ -723,9 +771,9 @@
     ready_jobs.delete();
     ready_labels.delete();
     ready_figures.delete();
+    filtered_firsts.delete();
     screen_change_pair(`RDS_PART_128_64_64, 1'b1, 600);
     screen_change_pair(`RDS_PART_64_64_128, 1'b0, 600);
-    unwatch_all();
     watch_writes = 1'b0;
     sw.stop_pollers();
     check_statistics_extra("screened return", 0);
@@ -733,7 +781,15 @@
     check_screen_statistics("screened return");
 
     // Verdicts
+    foreach (filtered_firsts[k]) begin
+      job_item job = filtered_firsts[k];
+      longint unsigned slot = sw.cpl_slot(job.queue, job.seq);
+      $display("tb_top: filtered first job of queue %0d (index %0d): descriptor in at%s, record address at %0d",
+               job.queue, job.index, descriptor_reads(job),
+               memory.write_issued.exists(slot) ? memory.write_issued[slot] : -1);
+    end
     judge_ready();
+    unwatch_all();
     foreach (return_labels[k]) begin
       string verdict = return_low[k] > RETURN_LIMIT ? "FAIL" :
           return_high[k] > RETURN_LIMIT ? "UNDECIDED" : "PASS";
@@ -917,7 +973,7 @@
         test_screen_util(jobs_wanted > 0 ? jobs_wanted : 120);
       join
       "top_screen_util_short": fork
-        test_screen_util(jobs_wanted > 0 ? jobs_wanted : 12);
+        test_screen_util(jobs_wanted > 0 ? jobs_wanted : 32);
       join
       "top_screen_traffic": fork
         test_screen_traffic();
