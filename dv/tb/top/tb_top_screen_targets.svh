@@ -248,26 +248,91 @@
   // Walk rate
   // -----------------------------------------------------------------------------------------
 
-  // DNA pair that matches with sparse substitutions for a prefix of columns, then ends in an
-  // unrelated tail in which the walk is filtered
-  function automatic job_item rate_job(string name, int band, int prefix, int tail);
+  // The walk of the prefilter of array 0, from its first stream transfer to its verdict. These
+  // are names inside the feeder, because the ports place a walk only to within the order in which
+  // the memory returns the slot's and the screening reads.
+  longint walk_first_transfer = -1;
+  longint walk_verdict = -1;
+  longint walk_starved = 0;
+  bit walk_open = 1'b0;
+
+`ifndef RDS_GATE_LEVEL
+  always @(posedge clk) begin
+    logic [1:0] valid;
+    logic [1:0] ready;
+    if (rst_n) begin
+      valid = dut.g_feeder[0].u_feeder.u_screen.sym_valid;
+      ready = dut.g_feeder[0].u_feeder.u_screen.sym_ready;
+      if (dut.g_feeder[0].u_feeder.u_screen.start_take) begin
+        walk_open = 1'b1;
+        walk_first_transfer = -1;
+        walk_verdict = -1;
+        walk_starved = 0;
+      end else if (walk_open) begin
+        if (walk_first_transfer < 0 && (valid & ready) != 2'b00) walk_first_transfer = axil.cycle;
+        if (walk_first_transfer >= 0 && (ready & ~valid) != 2'b00) walk_starved++;
+        if (dut.g_feeder[0].u_feeder.u_screen.pf_verdict_valid) begin
+          walk_verdict = axil.cycle;
+          walk_open = 1'b0;
+        end
+      end
+    end
+  end
+`endif
+
+  // DNA residues at the start of a fresh 4 KiB page, so that every timed walk reads its
+  // sequences in bursts of the same places and sizes
+  function automatic void place_on_page(input int symbols[], output longint unsigned base,
+                                        output int window);
+    longint unsigned bytes = window_bytes(0, symbols.size());
+    base = (sw.sequence_next + 64'hFFF) & ~64'hFFF;
+    sw.sequence_next = base + bytes + 64;
+    for (longint unsigned k = 0; k < bytes; k++) begin
+      byte unsigned value = 0;
+      for (int slot = 0; slot < 4; slot++)
+      if (4 * int'(k) + slot < symbols.size()) value[2*slot+:2] = 2'(symbols[4*int'(k)+slot]);
+      memory.write_byte(base + k, value);
+    end
+    memory.mark_readable(base, bytes);
+    window = symbols.size();
+  endfunction
+
+  // DNA pair that matches with sparse substitutions for a prefix of columns, then ends in the
+  // unrelated tail of its width, in which the walk is filtered
+  function automatic job_item rate_job(string name, int band, int prefix, const ref int tail_query[],
+                                       const ref int tail_target[]);
     int query[];
     int target[];
-    random_sequence(rng, 0, prefix + tail, query);
-    random_sequence(rng, 0, prefix + tail, target);
+    job_item job = new();
+    random_sequence(rng, 0, prefix, query);
+    target = new[prefix];
     for (int j = 0; j < prefix; j++)
       target[j] = rng.chance(3) ? (query[j] + 1 + rng.below(3)) % 4 : query[j];
-    return with_band(sw.make_job(0, name, `RDS_MODE_GLOBAL, 0, 0, query, target), band);
+    query = {query, tail_query};
+    target = {target, tail_target};
+    job.name = name;
+    job.queue = 0;
+    job.mode = `RDS_MODE_GLOBAL;
+    job.alphabet = 0;
+    job.set = 0;
+    job.band = band;
+    job.tag = rng.below(65536);
+    job.m = query.size();
+    job.n = target.size();
+    place_on_page(query, job.query_base, job.query_window);
+    place_on_page(target, job.target_base, job.target_window);
+    return job;
   endfunction
 
   // Cycles from the last descriptor beat to the record's address, and the walk's last column
-  task automatic rate_case(int width, int prefix, int tail, output longint cycles,
-                           output int columns);
+  task automatic rate_case(int width, int prefix, const ref int tail_query[],
+                           const ref int tail_target[], output longint cycles, output int columns);
     job_item job = rate_job($sformatf("rate_%0d_%0d", width, prefix), band_code(width), prefix,
-                            tail);
+                            tail_query, tail_target);
     screen_walk_t walk;
     longint busy_before;
     longint busy_after;
+    longint port_cycles;
     int limit;
 
     // Place the filter in the tail
@@ -286,13 +351,16 @@
     show_stream_reads(job);
     unwatch_all();
 
-    // Time the walk between the ports
-    cycles = memory.write_issued[sw.cpl_slot(0, job.seq)] -
+    // Time the walk inside the feeder, and between the ports for comparison
+    port_cycles = memory.write_issued[sw.cpl_slot(0, job.seq)] -
         memory.read_done[sw.desc_slot(0, job.index)];
+    cycles = walk_verdict - walk_first_transfer;
     columns = walk.last_column;
     read_busy(0, busy_after);
-    $display("tb_top: %s: LIMIT %0d, filtered after column %0d, %0d cycles from the descriptor to the record",
-             job.describe(), limit, columns, cycles);
+    $display("tb_top: %s: LIMIT %0d, filtered after column %0d, %0d cycles from the first stream transfer to the verdict (%0d with a stream empty), %0d from the descriptor to the record",
+             job.describe(), limit, columns, cycles, walk_starved, port_cycles);
+    if (walk_first_transfer < 0 || walk_verdict < 0)
+      record_error($sformatf("%s: the walk of array 0's prefilter was not seen", job.describe()));
     if (busy_after != busy_before)
       record_error($sformatf("%s: STAT_BUSY[0] rose %0d for a filtered job", job.describe(),
                              busy_after - busy_before));
@@ -333,10 +401,16 @@
     real target = real'(SCREEN_GROUP_COLUMNS * SCREEN_DIAGONALS) / real'(width);
     real allowed;
     string verdict;
+    int tail_query[];
+    int tail_target[];
     set_partition(code);
+    random_sequence(rng, 0, RATE_TAIL, tail_query);
+    random_sequence(rng, 0, RATE_TAIL, tail_target);
     for (int k = 0; k < 2; k++) begin
-      rate_case(width, RATE_SHORT_PREFIX, RATE_TAIL, short_cycles[k], short_columns[k]);
-      rate_case(width, RATE_LONG_PREFIX, RATE_TAIL, long_cycles[k], long_columns[k]);
+      rate_case(width, RATE_SHORT_PREFIX, tail_query, tail_target, short_cycles[k],
+                short_columns[k]);
+      rate_case(width, RATE_LONG_PREFIX, tail_query, tail_target, long_cycles[k],
+                long_columns[k]);
     end
 
     // Fixed costs cancel between the two lengths
