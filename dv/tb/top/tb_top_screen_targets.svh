@@ -254,7 +254,9 @@
   longint walk_first_transfer = -1;
   longint walk_verdict = -1;
   longint walk_starved = 0;
+  longint walk_start = -1;
   bit walk_open = 1'b0;
+  string walk_history[$];
 
 `ifndef RDS_GATE_LEVEL
   always @(posedge clk) begin
@@ -264,6 +266,7 @@
       valid = dut.g_feeder[0].u_feeder.u_screen.sym_valid;
       ready = dut.g_feeder[0].u_feeder.u_screen.sym_ready;
       if (dut.g_feeder[0].u_feeder.u_screen.start_take) begin
+        walk_start = axil.cycle;
         walk_open = 1'b1;
         walk_first_transfer = -1;
         walk_verdict = -1;
@@ -274,6 +277,8 @@
         if (dut.g_feeder[0].u_feeder.u_screen.pf_verdict_valid) begin
           walk_verdict = axil.cycle;
           walk_open = 1'b0;
+          walk_history.push_back($sformatf("start %0d, first transfer %0d, verdict %0d",
+                                           walk_start, walk_first_transfer, walk_verdict));
         end
       end
     end
@@ -862,6 +867,7 @@
                job.queue, job.index, descriptor_reads(job),
                memory.write_issued.exists(slot) ? memory.write_issued[slot] : -1);
     end
+    foreach (walk_history[k]) $display("tb_top: walk of array 0's prefilter: %s", walk_history[k]);
     judge_ready();
     unwatch_all();
     foreach (return_labels[k]) begin
