@@ -289,32 +289,41 @@
   // sequences in bursts of the same places and sizes
   function automatic void place_on_page(input int symbols[], output longint unsigned base,
                                         output int window);
-    longint unsigned bytes = window_bytes(0, symbols.size());
+    int count = symbols.size();
+    longint unsigned bytes = window_bytes(0, count);
     base = (sw.sequence_next + 64'hFFF) & ~64'hFFF;
     sw.sequence_next = base + bytes + 64;
     for (longint unsigned k = 0; k < bytes; k++) begin
       byte unsigned value = 0;
-      for (int slot = 0; slot < 4; slot++)
-      if (4 * int'(k) + slot < symbols.size()) value[2*slot+:2] = 2'(symbols[4*int'(k)+slot]);
+      for (int slot = 0; slot < 4; slot++) begin
+        int index = 4 * int'(k) + slot;
+        int symbol = index < count ? symbols[index] : 0;
+        value[2*slot+:2] = 2'(symbol);
+      end
       memory.write_byte(base + k, value);
     end
     memory.mark_readable(base, bytes);
-    window = symbols.size();
+    window = count;
   endfunction
 
   // DNA pair that matches with sparse substitutions for a prefix of columns, then ends in the
   // unrelated tail of its width, in which the walk is filtered
-  function automatic job_item rate_job(string name, int band, int prefix, const ref int tail_query[],
-                                       const ref int tail_target[]);
+  function automatic job_item rate_job(string name, int band, int prefix, input int tail_query[],
+                                       input int tail_target[]);
     int query[];
     int target[];
+    int length = prefix + tail_query.size();
     job_item job = new();
-    random_sequence(rng, 0, prefix, query);
-    target = new[prefix];
-    for (int j = 0; j < prefix; j++)
-      target[j] = rng.chance(3) ? (query[j] + 1 + rng.below(3)) % 4 : query[j];
-    query = {query, tail_query};
-    target = {target, tail_target};
+    random_sequence(rng, 0, length, query);
+    target = new[length];
+    for (int j = 0; j < length; j++) begin
+      if (j >= prefix) begin
+        query[j] = tail_query[j-prefix];
+        target[j] = tail_target[j-prefix];
+      end else begin
+        target[j] = rng.chance(3) ? (query[j] + 1 + rng.below(3)) % 4 : query[j];
+      end
+    end
     job.name = name;
     job.queue = 0;
     job.mode = `RDS_MODE_GLOBAL;
@@ -330,8 +339,8 @@
   endfunction
 
   // Cycles from the last descriptor beat to the record's address, and the walk's last column
-  task automatic rate_case(int width, int prefix, const ref int tail_query[],
-                           const ref int tail_target[], output longint cycles, output int columns);
+  task automatic rate_case(int width, int prefix, input int tail_query[], input int tail_target[],
+                           output longint cycles, output int columns);
     job_item job = rate_job($sformatf("rate_%0d_%0d", width, prefix), band_code(width), prefix,
                             tail_query, tail_target);
     screen_walk_t walk;
