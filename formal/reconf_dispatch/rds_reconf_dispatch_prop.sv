@@ -90,6 +90,7 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES*IDX_W-1:0] halt_index;
   logic [QUEUES*IDX_W-1:0] halt_seq;
   logic [QUEUES-1:0] halting;
+  logic [QUEUES-1:0] halting_copy;
   logic [QUEUES-1:0] halted;
   logic [QUEUES*IDX_W-1:0] halt_squash_seq;
   logic [QUEUES-1:0] queue_busy;
@@ -187,6 +188,7 @@ module rds_reconf_dispatch_prop #(
       .halt_index_i     (halt_index),
       .halt_seq_i       (halt_seq),
       .halting_i        (halting),
+      .halting_copy_i   (halting_copy),
       .halted_i         (halted),
       .halt_squash_seq_i(halt_squash_seq),
       .trap_irq_i       ({QUEUES{1'b0}}),
@@ -250,6 +252,7 @@ module rds_reconf_dispatch_prop #(
         .halt_index_o     (halt_index),
         .halt_seq_o       (halt_seq),
         .halting_o        (halting),
+        .halting_copy_o   (halting_copy),
         .halted_o         (halted),
         .halt_squash_seq_o(halt_squash_seq),
         .irq_o            (unused_trap_irq),
@@ -263,6 +266,7 @@ module rds_reconf_dispatch_prop #(
     assign halt_index = '0;
     assign halt_seq = '0;
     assign halting = '0;
+    assign halting_copy = '0;
     assign halted = '0;
     assign halt_squash_seq = '0;
   end
@@ -829,6 +833,31 @@ module rds_reconf_dispatch_prop #(
     end
   end
 
+  // A halt that meets the count-out of a squash-back still sets the fetch
+  // pointer, although the count-out rolls it back in the same cycle
+  logic [QUEUES-1:0] back_out;
+  logic [QUEUES-1:0] back_out_reg;
+  logic [QUEUES*IDX_W-1:0] halt_seq_reg;
+  logic [QUEUES*IDX_W-1:0] fetch_seq_now;
+  for (genvar h = 0; h < QUEUES; h++) begin : g_halt_fetch
+    assign back_out[h] = u_qmgr.g_queue[h].u_queue.back_reg &&
+        (u_qmgr.g_queue[h].u_queue.back_count_next == '0);
+    assign fetch_seq_now[h*IDX_W+:IDX_W] = u_qmgr.g_queue[h].u_queue.fetch_seq_reg;
+  end
+
+  always_ff @(posedge clk) begin
+    back_out_reg <= rst_n ? (back_out & halt) : '0;
+    halt_seq_reg <= halt_seq;
+  end
+
+  always_comb begin
+    if (TRAPS && started && rst_n) begin
+      for (int h = 0; h < QUEUES; h++) begin
+        if (back_out_reg[h]) assert (fetch_seq_now[h*IDX_W+:IDX_W] == halt_seq_reg[h*IDX_W+:IDX_W]);
+      end
+    end
+  end
+
   // Cases the properties guard
   always_comb begin
     if (started && rst_n) begin
@@ -843,6 +872,7 @@ module rds_reconf_dispatch_prop #(
       if (TRAPS) begin
         cover (pending && (halt != '0));
         cover (halt_seen && back_due && queue_take);
+        cover ((back_out & halt) != '0);
       end
       if (STEER) cover (pending && (u_qmgr.u_reconf.steer_pending_o != '0));
     end
