@@ -246,7 +246,6 @@
   endfunction
 
   // Walk rate
-  // -----------------------------------------------------------------------------------------
 
   // The walk of the prefilter of array 0, from its first stream transfer to its verdict. These
   // are names inside the feeder, because the ports place a walk only to within the order in which
@@ -338,7 +337,7 @@
     return job;
   endfunction
 
-  // Cycles from the last descriptor beat to the record's address, and the walk's last column
+  // Time one filtered walk inside the feeder, and give its last column
   task automatic rate_case(int width, int prefix, input int tail_query[], input int tail_target[],
                            output longint cycles, output int columns);
     job_item job = rate_job($sformatf("rate_%0d_%0d", width, prefix), band_code(width), prefix,
@@ -460,7 +459,6 @@
   endtask
 
   // Screening load
-  // -----------------------------------------------------------------------------------------
 
   // Related DNA pairs of the utilization load as global jobs, each followed on its queue by an
   // unrelated pair of the same lengths, every job screened with a limit of a sixth of its longer
@@ -590,7 +588,6 @@
   endtask
 
   // Screening traffic
-  // -----------------------------------------------------------------------------------------
 
   // Protein pair that the walk reads far into before it is filtered, or filtered at once
   task automatic enqueue_filtered_protein(job_item template);
@@ -693,7 +690,6 @@
   endtask
 
   // Return to service
-  // -----------------------------------------------------------------------------------------
 
   // Screened jobs that are first on a new group and must have passed by the drain end
   job_item ready_jobs[$];
@@ -902,7 +898,6 @@
   endtask
 
   // Trap latency after an INCOMPLETE pass
-  // -----------------------------------------------------------------------------------------
 
   // Earliest start of anti-diagonal d from the sequence beats. Screening reads some beats a second
   // time, so only the first arrival of each beat is used, which keeps the bound a lower one.
