@@ -216,6 +216,7 @@ module tb_top;
   `include "tb_top_stats_tests.svh"
   `include "tb_top_lane_tests.svh"
   `include "tb_top_screen_tests.svh"
+  `include "tb_top_screen_targets.svh"
 
   initial begin
     int poll_gap;
@@ -442,6 +443,10 @@ module tb_top;
       join
       "top_screen_random": fork
         test_screen_random();
+      join
+      "top_screen_rate", "top_screen_util", "top_screen_util_short", "top_screen_traffic",
+          "top_screen_return", "top_screen_trap_latency": fork
+        run_screen_test(test_name);
       join
       default: report.fail({"unknown test ", test_name});
     endcase
