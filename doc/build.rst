@@ -218,8 +218,9 @@ change. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enab
 survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
 and reason, which names its proof in ``formal/mutants/``. At most two rows can be waived without a
 proof, and ``make mutants`` fails its ``mutant-waivers`` check when more are, or when a named proof
-is missing. It does not run the proofs, and ``make formal`` runs them all. A proof's harness can go
-stale when a port of its module changes, and then fails at once. You rerun them with eqy, one or
+is missing. A surviving row with a proof passes as ``proved equivalent by`` its proof, and one of
+the two others as ``waived without a proof``. ``make mutants`` does not run the proofs, and ``make
+formal`` runs them all. A proof's harness can go stale when a port of its module changes, and then fails at once. You rerun them with eqy, one or
 more at a time, and should do so whenever the module of a waived row changes::
 
     formal/mutants/prove.sh --jobs 2 m047 m049

@@ -80,6 +80,12 @@ run_one() {
   if [[ "$listed $waived" =~ timeout=([0-9]+) ]]; then
     limit=${BASH_REMATCH[1]}
   fi
+
+  # Tell a row proved equivalent from one waived without a proof
+  local proof=""
+  if [[ $waived =~ Equivalent,\ proved\ by\ (formal/mutants/[^ ]+\.eqy) ]]; then
+    proof=${BASH_REMATCH[1]}
+  fi
   # Each mutant's test has a core of its own, so its limit is not scaled for the cores
   (cd "$work" && python3 dv/run_tests.py --only "$test_name" --kinds sim,c,formal --known /dev/null \
     --engine "${TEST_ENGINE:-simulator}" --jobs 1 --timeout "$limit" --timeout-scale 1 --build "$work/build/tests" \
@@ -90,8 +96,11 @@ run_one() {
   case $verdict in
     fail) echo "killed" > "$verdict_file"; echo "PASS  mutant-$id  (killed by $test_name)" ;;
     pass)
-      if [[ -n $waived ]]; then
-        echo "waived" > "$verdict_file"; echo "PASS  mutant-$id  (survived $test_name, waived)"
+      if [[ -n $proof ]]; then
+        echo "equivalent" > "$verdict_file"
+        echo "PASS  mutant-$id  (survived $test_name, proved equivalent by $proof)"
+      elif [[ -n $waived ]]; then
+        echo "waived" > "$verdict_file"; echo "PASS  mutant-$id  (survived $test_name, waived without a proof)"
       elif [[ -f $known_survivors ]] && grep -q -E "^$id[[:space:]]" "$known_survivors"; then
         echo "known" > "$verdict_file"
         echo "XFAIL mutant-$id  (survived $test_name, known issue: a test that catches it is not written yet)"
@@ -99,8 +108,12 @@ run_one() {
         echo "survived" > "$verdict_file"; echo "FAIL  mutant-$id  (survived $test_name, $unit $class, $file:$target)"
       fi ;;
     timeout)
-      if [[ -n $waived ]]; then
-        echo "waived" > "$verdict_file"; echo "PASS  mutant-$id  ($test_name ran out of time after $limit s, waived)"
+      if [[ -n $proof ]]; then
+        echo "equivalent" > "$verdict_file"
+        echo "PASS  mutant-$id  ($test_name ran out of time after $limit s, proved equivalent by $proof)"
+      elif [[ -n $waived ]]; then
+        echo "waived" > "$verdict_file"
+        echo "PASS  mutant-$id  ($test_name ran out of time after $limit s, waived without a proof)"
       elif [[ -n $listed ]]; then
         echo "known" > "$verdict_file"
         echo "XFAIL mutant-$id  ($test_name ran out of time after $limit s, known issue: no check can fire)"
@@ -179,7 +192,7 @@ else
 fi
 for id in "${rows[@]}"; do
   case $(cat "$work_root/$id.verdict" 2> /dev/null) in
-    killed|waived) passed=$((passed + 1)) ;;
+    killed|equivalent|waived) passed=$((passed + 1)) ;;
     known) known=$((known + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
