@@ -721,10 +721,6 @@ tests have none).
    * - branch coverage of ``rtl/``
      - 98.3% (1,166 of 1,186)
      - 90%
-   * - the same, each instance and parameter value apart (Verilator's own
-       merge), lines / branches, on an earlier version
-     - 94.6% / 88.1%
-     - none
    * - bins of the core testbench's covergroup
      - 19 of 19
      - none
