@@ -9,6 +9,7 @@ file_list=${FILE_LIST:-rtl/$top.f}
 netlist=${NETLIST:-build/synth/$top/$top.v}
 source_netlist=${SOURCE_NETLIST:-}
 read -ra hard_units <<< "${HARD_UNITS:-}"
+layout_only=${LAYOUT_ONLY:-}
 rtl_netlist=${source_netlist:-$netlist}
 stages_dir=${STAGES_DIR-$(dirname "$rtl_netlist")/stages}
 out_dir=${OUT_DIR:-build/equiv/$top}
@@ -246,6 +247,26 @@ mkdir -p "$out_dir"
 : > "$out_dir/results.txt"
 overall=0
 
+# Write only the ports of the hard units when the RTL link is left out
+write_hard_ports() {
+  local work
+  work=$(realpath -m "$out_dir/$top")
+  rm -rf "$work"
+  mkdir -p "$work/in"
+  local ref_options=(--top "$top" -o "$work/in/ref.v" --findings "$work/in/findings.txt")
+  local lib box
+  for lib in "${macro_libs[@]}"; do
+    ref_options+=(--lib "$lib")
+  done
+  for box in "${hard_units[@]}"; do
+    ref_options+=(--blackbox "$box")
+  done
+  if ! gatesyn ref "${ref_options[@]}" -f "$file_list" > "$work/ref.log" 2>&1; then
+    echo "FAIL  equiv-$top  (no reference, log $work/ref.log)"
+    return 1
+  fi
+}
+
 # Prove the synthesized netlist against the RTL
 # Each unit boxes the other units, and the top boxes them all. Hard units are
 # boxes in every job and are proved with their own netlists.
@@ -257,7 +278,14 @@ soft_units=()
 for unit in "${units[@]}"; do
   [[ " ${hard_units[*]} " == *" $unit "* ]] || soft_units+=("$unit")
 done
-if [[ ${#soft_units[@]} -eq 0 ]]; then
+if [[ -n $layout_only ]]; then
+  # The RTL link is not proved, which the results and the exit status show
+  echo "equiv: $rtl_netlist is not proved against the RTL here (LAYOUT_ONLY)"
+  echo "$top - 0 0 not-run" >> "$out_dir/results.txt"
+  if [[ ${#hard_units[@]} -gt 0 ]]; then
+    write_hard_ports || overall=1
+  fi
+elif [[ ${#soft_units[@]} -eq 0 ]]; then
   prove "$top" "${hard_units[@]}" || overall=1
 else
   for unit in "${soft_units[@]}" "$top"; do
