@@ -105,17 +105,19 @@ synth:
 	@RTL_DIR=$(RTL_DIR) OUT_DIR=$(BUILD_DIR)/synth/$(TOP) $(SYNTH_RUN) $(TOP)
 
 # Layout of DESIGN, outside continuous integration
-# rds_top places the abstract of rds_array, so the array is laid out first.
+# rds_top places the abstract of rds_tile, so the tile is laid out first.
 DESIGN ?= rds_chain_array
 NUM_CORES ?= 4
-PNR_DESIGNS = rds_chain_array rds_array rds_top
-PNR_TARGET_rds_array = finish generate_abstract
+PNR_DESIGNS = rds_chain_array rds_tile rds_top
+TILE_RESULTS = $(BUILD_DIR)/pnr/rds_tile/results/asap7/rds_tile/base
+PNR_TARGET_rds_tile = finish generate_abstract
 PNR_TARGET ?= $(or $(PNR_TARGET_$(DESIGN)),finish)
-PNR_BLACKBOX_rds_top = rds_array
-PNR_BLACKBOX_LIBS_rds_top = $(BUILD_DIR)/pnr/rds_array/results/asap7/rds_array/base/rds_array_WC.lib
+PNR_BLACKBOX_rds_top = rds_tile
+PNR_BLACKBOX_LIBS_rds_top = $(TILE_RESULTS)/rds_tile_WC.lib
 # The PE is kept so that the synthesized netlist is proved unit by unit, and the
 # routed one against it
 PNR_KEEP_rds_chain_array = rds_pe
+PNR_KEEP_rds_tile = rds_pe
 
 pnr:
 	@STAGES=1 FILE_LIST=$(DESIGN_LIST_$(DESIGN)) KEEP_MODULES="$(PNR_KEEP_$(DESIGN))" NUM_CORES=$(NUM_CORES) \
@@ -134,9 +136,10 @@ model:
 # The feeders differ by a parameter, so they are proved inside the top.
 DESIGN_LIST_rds_top = syn/rds_top_reduced.f
 DESIGN_LIST_rds_chain_array = syn/rds_chain_array.f
-DESIGN_LIST_rds_array = syn/rds_array_reduced.f
+DESIGN_LIST_rds_tile = syn/rds_tile_reduced.f
 DESIGN_UNITS_rds_top = rds_pe rds_array rds_chain rds_maxz rds_profile rds_rdma rds_qmgr rds_trap rds_tb rds_wrback
 DESIGN_UNITS_rds_chain_array = rds_pe
+DESIGN_UNITS_rds_tile = rds_pe
 DESIGN_KEEP_rds_top = $(DESIGN_UNITS_rds_top) rds_feeder
 DESIGN_KEEP_rds_chain_array = $(DESIGN_UNITS_rds_chain_array)
 GATES_DIR = $(BUILD_DIR)/gates/$(DESIGN)
@@ -144,7 +147,12 @@ NETLIST ?= $(GATES_DIR)/synth/$(DESIGN).v
 # A routed netlist of make pnr is proved through the netlist that its layout started from
 SOURCE_NETLIST ?= $(if $(filter %/6_final.v,$(NETLIST)),$(dir $(NETLIST))1_2_yosys.v)
 STAGES_DIR ?= $(if $(SOURCE_NETLIST),$(abspath $(dir $(NETLIST))../../../../synth/stages),$(dir $(NETLIST))stages)
-HARD_UNITS ?=
+# The tiles of the routed whole block are proved by their own chain
+HARD_UNITS ?= $(if $(filter %/rds_top/base/6_final.v,$(NETLIST)),rds_tile)
+# Its synthesized netlist keeps no unit apart, so only the layout link is proved
+LAYOUT_ONLY ?= $(if $(filter %/rds_top/base/6_final.v,$(NETLIST)),1)
+# A routed whole block runs with the routed tile netlist in place of its boxes
+HARD_NETLISTS ?= $(if $(filter %/rds_top/base/6_final.v,$(NETLIST)),$(TILE_RESULTS)/6_final.v)
 EQUIV_UNITS ?= $(DESIGN_UNITS_$(DESIGN))
 GATE_JOBS ?= 2
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -156,14 +164,16 @@ gates-netlist:
 
 equiv:
 	@FILE_LIST=$(DESIGN_LIST_$(DESIGN)) NETLIST=$(NETLIST) SOURCE_NETLIST=$(SOURCE_NETLIST) \
-	  HARD_UNITS="$(HARD_UNITS)" STAGES_DIR=$(STAGES_DIR) \
+	  HARD_UNITS="$(HARD_UNITS)" LAYOUT_ONLY=$(LAYOUT_ONLY) STAGES_DIR=$(STAGES_DIR) \
 	  OUT_DIR=$(GATES_DIR)/equiv $(EQUIV_RUN) $(DESIGN) $(EQUIV_UNITS)
 
 gates:
 	@test "$(DESIGN)" = rds_top || { echo "FAIL  gates  (the testbenches drive rds_top only)"; exit 1; }; \
-	test -f $(NETLIST) || { echo "FAIL  gates  (no netlist $(NETLIST))"; exit 1; }; \
+	for netlist in $(NETLIST) $(HARD_NETLISTS); do \
+	  test -f $$netlist || { echo "FAIL  gates  (no netlist $$netlist)"; exit 1; }; \
+	done; \
 	mkdir -p $(GATES_DIR); \
-	printf '%s\n' $(GATE_SIM_OPTIONS) $(CELL_MODELS) $(abspath $(NETLIST)) > $(GATES_DIR)/netlist.f; \
+	printf '%s\n' $(GATE_SIM_OPTIONS) $(CELL_MODELS) $(abspath $(NETLIST) $(HARD_NETLISTS)) > $(GATES_DIR)/netlist.f; \
 	python3 dv/run_tests.py --list dv/tb/gates/gates.list --known $(KNOWN_ISSUES) --kinds sim \
 	  --jobs $(GATE_JOBS) --build $(GATES_DIR)/tests \
 	  --sim-command "$(abspath $(SIM_RUN)) -f $(abspath $(GATES_DIR))/netlist.f"

@@ -45,45 +45,47 @@ export ROUTED_HOLD_MARGIN ?= 5
 # Report hook
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_figures.tcl
 
-# Abstract of the hardened array
-ARRAY_ABSTRACT_DIR ?= $(abspath $(WORK_HOME)/../rds_array/results/asap7/rds_array/base)
+# Abstract of the hardened tile
+TILE_ABSTRACT_DIR ?= $(abspath $(WORK_HOME)/../rds_tile/results/asap7/rds_tile/base)
 
 # Ring links of the single array
 # The last PE's lanes reach the first PE through the link multiplexers, and
 # the ports of the other arrays' rings pass through the same multiplexers.
 ifeq ($(DESIGN_NAME),rds_chain_array)
-export RING_FROM_CELLS = ^u_array\.g_pe\\?\[63\\?\]\.
-export RING_TO_CELLS = ^u_array\.g_pe\\?\[0\\?\]\.
+export RING_FROM_CELLS = ^u_tile\.u_array\.g_pe\\?\[63\\?\]\.
+export RING_TO_CELLS = ^u_tile\.u_array\.g_pe\\?\[0\\?\]\.
 export RING_IN_PORTS = other_ring_i*
 export RING_OUT_PORTS = other_ring_o*
 endif
 
-# Hardened array
-# The array routes up to M6 and leaves M7 to the block above it, whose power
-# straps on M7 reach the array's own grid. Every port sits on the bottom edge,
-# the edge that faces the chain switch.
-ifeq ($(DESIGN_NAME),rds_array)
+# Hardened tile
+# The tile routes up to M6 and leaves M7 to the block above it, whose power
+# straps on M7 reach the tile's own grid. The ring and the other ports of the
+# chain switch sit on the bottom edge, the edge that faces the switch, and the
+# store's read ports on the top edge, with the store macros.
+ifeq ($(DESIGN_NAME),rds_tile)
 export CORE_UTILIZATION = 55
 export MAX_ROUTING_LAYER = M6
-export IO_CONSTRAINTS = $(SYN_DIR)/rds_array_pins.tcl
-export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/rds_array_pins.tcl
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:*
+export IO_CONSTRAINTS = $(SYN_DIR)/rds_tile_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/rds_tile_pins.tcl
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export RING_PIN_SPAN = 24
-export FOLD_CELLS = ^g_pe\\?\[(\d+)\\?\]\.
+export STORE_PORTS = ^(rd_|rt_)
+export FOLD_CELLS = ^u_array\.g_pe\\?\[(\d+)\\?\]\.
+export EDGE_PORTS = 1
 endif
 
-# Whole block around four hardened arrays
+# Whole block around four hardened tiles
 ifeq ($(DESIGN_NAME),rds_top)
 export CORE_UTILIZATION = 50
-export ADDITIONAL_LEFS += $(ARRAY_ABSTRACT_DIR)/rds_array.lef
-export ADDITIONAL_GDS += $(ARRAY_ABSTRACT_DIR)/6_final.gds
-export WC_LIB_FILES += $(ARRAY_ABSTRACT_DIR)/rds_array_WC.lib
-export BC_LIB_FILES += $(ARRAY_ABSTRACT_DIR)/rds_array_BC.lib
-export MACRO_PLACEMENT_TCL = $(SYN_DIR)/rds_top_arrays.tcl
+export ADDITIONAL_LEFS += $(TILE_ABSTRACT_DIR)/rds_tile.lef
+export ADDITIONAL_GDS += $(TILE_ABSTRACT_DIR)/6_final.gds
+export WC_LIB_FILES += $(TILE_ABSTRACT_DIR)/rds_tile_WC.lib
+export BC_LIB_FILES += $(TILE_ABSTRACT_DIR)/rds_tile_BC.lib
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/rds_top_tiles.tcl
 export PDN_TCL = $(SYN_DIR)/rds_top_pdn.tcl
-export ARRAY_CHANNEL = 160
-export ARRAY_GAP = 80
-export STORE_CELLS = ^u_tb\.g_arrays\\?\[(\d)\\?\]\.u_store\.
-export STORE_MARGIN = 10
-export CROSSING_CELLS = rds_array
+export TILE_CHANNEL = 160
+export TILE_GAP = 80
+export TILE_MASTER = rds_tile
+export TILE_CELLS = g_array\\?\[(\d)\\?\]
 endif

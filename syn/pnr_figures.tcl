@@ -146,43 +146,95 @@ if {[info exists ::env(FOLD_CELLS)]} {
   close $handle
 }
 
-# Report the ring crossings between hardened arrays
-# Each array's ring outputs reach the next array's ring inputs through the
-# link multiplexers of the chain switch. The arrays are timed by their models.
-if {[info exists ::env(CROSSING_CELLS)]} {
-  set crossing_file $::env(REPORTS_DIR)/6_crossing.rpt
-  set ring_outputs {}
-  set ring_inputs {}
-  foreach cell [get_cells -filter "ref_name == $::env(CROSSING_CELLS)" *] {
-    if {![regexp {g_array\\?\[(\d+)\\?\]} [get_full_name $cell] -> index]} {
+# Find the pins of each hardened tile
+# TILE_CELLS is a pattern of the tile instances whose first group is the
+# tile's number in the ring. A design without tiles leaves it unset.
+set tile_inputs {}
+set tile_outputs {}
+set ring_outputs {}
+set ring_inputs {}
+if {[info exists ::env(TILE_CELLS)]} {
+  foreach cell [get_cells -filter "ref_name == $::env(TILE_MASTER)" *] {
+    if {![regexp $::env(TILE_CELLS) [get_full_name $cell] -> index]} {
       continue
     }
     foreach pin [get_pins -of_objects $cell] {
       set name [get_full_name $pin]
+      set direction [get_property $pin direction]
       if {[regexp {/ring_o\\?\[} $name]} {
         dict lappend ring_outputs $index $pin
       } elseif {[regexp {/ring_i\\?\[} $name]} {
         dict lappend ring_inputs $index $pin
       }
+      if {[regexp {/(clk|rst_n)$} $name]} {
+        continue
+      }
+      if {$direction eq "input"} {
+        dict lappend tile_inputs $index $pin
+      } elseif {$direction eq "output"} {
+        dict lappend tile_outputs $index $pin
+      }
     }
   }
+}
+
+# Report the ring crossings between the tiles
+# Each tile's ring outputs reach the next tile's ring inputs through the link
+# multiplexers of the chain switch. The tiles are timed by their models.
+if {[info exists ::env(TILE_CELLS)]} {
+  set crossing_file $::env(REPORTS_DIR)/6_crossing.rpt
   set handle [open $crossing_file w]
-  set arrays [lsort -integer [dict keys $ring_outputs]]
-  puts $handle "arrays [llength $arrays]"
-  foreach index $arrays {
-    puts $handle "array $index ring_o [llength [dict get $ring_outputs $index]]\
+  set tiles [lsort -integer [dict keys $ring_outputs]]
+  puts $handle "tiles [llength $tiles]"
+  foreach index $tiles {
+    puts $handle "tile $index ring_o [llength [dict get $ring_outputs $index]]\
       ring_i [llength [dict get $ring_inputs $index]]"
   }
   close $handle
   foreach corner $::env(CORNERS) {
-    foreach index $arrays {
-      set next [expr {($index + 1) % [llength $arrays]}]
+    foreach index $tiles {
+      set next [expr {($index + 1) % [llength $tiles]}]
       foreach min_max {max min} {
         set handle [open $crossing_file a]
         puts $handle "crossing $index $next $corner $min_max"
         close $handle
         report_checks -path_delay $min_max -scenes $corner -through [dict get $ring_outputs $index] \
           -to [dict get $ring_inputs $next] -format full_clock_expanded >> $crossing_file
+      }
+    }
+  }
+}
+
+# Report the worst paths across each tile edge
+# In the block these run through the pins of each tile, and in the tile itself
+# from its input ports and to its output ports.
+proc report_edge {handle_file name direction corner min_max args} {
+  set handle [open $handle_file a]
+  puts $handle "edge $name $direction $corner $min_max"
+  close $handle
+  report_checks -path_delay $min_max -scenes $corner {*}$args -format full_clock_expanded >> $handle_file
+}
+
+if {[info exists ::env(TILE_CELLS)] || [info exists ::env(EDGE_PORTS)]} {
+  set edge_file $::env(REPORTS_DIR)/6_edge.rpt
+  set handle [open $edge_file w]
+  if {[info exists ::env(TILE_CELLS)]} {
+    set edges [lsort -integer [dict keys $tile_inputs]]
+  } else {
+    set edges {ports}
+  }
+  puts $handle "edges [llength $edges]"
+  close $handle
+  foreach corner $::env(CORNERS) {
+    foreach min_max {max min} {
+      foreach name $edges {
+        if {$name eq "ports"} {
+          report_edge $edge_file $name in $corner $min_max -from [all_inputs -no_clocks]
+          report_edge $edge_file $name out $corner $min_max -to [all_outputs]
+        } else {
+          report_edge $edge_file $name in $corner $min_max -through [dict get $tile_inputs $name]
+          report_edge $edge_file $name out $corner $min_max -through [dict get $tile_outputs $name]
+        }
       }
     }
   }

@@ -9,7 +9,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-ARRAYS = 4
+TILES = 4
 FOLD_UNITS = 64
 
 # Both ends of the PE chain must lie in the quarter of the array next to its ring edge
@@ -35,6 +35,9 @@ STAGES = (
     "6_1_merge",
     "6_report",
 )
+
+# Start, end and slack of the first path of a report section
+PATH = re.compile(r"Startpoint: (\S+).*?Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack", re.MULTILINE | re.DOTALL)
 
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
@@ -177,20 +180,19 @@ def read_fold(path, report):
 
 
 def read_crossings(path, report):
-    """Start, end and slack of each crossing between arrays"""
+    """Start, end and slack of each crossing between tiles"""
     text = report_text(path, "crossing", report)
     if text is None:
         return
-    arrays = re.search(r"^arrays (\d+)$", text, re.MULTILINE)
-    if arrays is None or int(arrays.group(1)) != ARRAYS:
-        report.verdict("crossing", False, f"{path} does not list {ARRAYS} arrays")
+    tiles = re.search(r"^tiles (\d+)$", text, re.MULTILINE)
+    if tiles is None or int(tiles.group(1)) != TILES:
+        report.verdict("crossing", False, f"{path} does not list {TILES} tiles")
         return
     sections = re.split(r"^crossing (\d+) (\d+) (\w+) (max|min)$", text, flags=re.MULTILINE)
     found = {}
     for start in range(1, len(sections), 5):
         source, sink, corner, kind, body = sections[start:start + 5]
-        path_match = re.search(r"Startpoint: (\S+).*?Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack", body,
-                               re.MULTILINE | re.DOTALL)
+        path_match = PATH.search(body)
         if path_match is None:
             continue
         found[(int(source), int(sink), corner, kind)] = path_match.groups()
@@ -198,8 +200,8 @@ def read_crossings(path, report):
     missing = 0
     for corner in CORNERS:
         for kind in ("max", "min"):
-            for source in range(ARRAYS):
-                sink = (source + 1) % ARRAYS
+            for source in range(TILES):
+                sink = (source + 1) % TILES
                 key = (source, sink, corner, kind)
                 if key not in found:
                     report.figure(f"crossing {source}->{sink} {kind} {corner}", "no path")
@@ -210,9 +212,48 @@ def read_crossings(path, report):
                 worst = slack if worst is None else min(worst, slack)
                 report.figure(f"crossing {source}->{sink} {kind} {corner}", f"{slack:.1f} ps, {start} -> {end}")
     if missing or worst is None:
-        report.verdict("crossing", False, f"{missing} of {ARRAYS * 4} crossing paths missing")
+        report.verdict("crossing", False, f"{missing} of {TILES * 4} crossing paths missing")
     else:
-        report.verdict("crossing", worst >= 0, f"worst {worst:.1f} ps, {ARRAYS * 4} paths")
+        report.verdict("crossing", worst >= 0, f"worst {worst:.1f} ps, {TILES * 4} paths")
+
+
+def read_edges(path, names, report):
+    """Worst path into and out of each tile edge at each corner"""
+    text = report_text(path, "tile-edge", report)
+    if text is None:
+        return
+    edges = re.search(r"^edges (\d+)$", text, re.MULTILINE)
+    if edges is None or int(edges.group(1)) != len(names):
+        report.verdict("tile-edge", False, f"{path} does not list {len(names)} edges")
+        return
+    sections = re.split(r"^edge (\w+) (in|out) (\w+) (max|min)$", text, flags=re.MULTILINE)
+    found = {}
+    for start in range(1, len(sections), 5):
+        name, direction, corner, kind, body = sections[start:start + 5]
+        path_match = PATH.search(body)
+        if path_match is not None:
+            found[(name, direction, corner, kind)] = path_match.groups()
+    worst = None
+    missing = 0
+    for corner in CORNERS:
+        for kind in ("max", "min"):
+            for name in names:
+                for direction in ("in", "out"):
+                    label = f"edge {name} {direction} {kind} {corner}"
+                    key = (name, direction, corner, kind)
+                    if key not in found:
+                        report.figure(label, "no path")
+                        missing += 1
+                        continue
+                    start, end, slack = found[key]
+                    slack = float(slack)
+                    worst = slack if worst is None else min(worst, slack)
+                    report.figure(label, f"{slack:.1f} ps, {start} -> {end}")
+    total = len(names) * 2 * 2 * len(CORNERS)
+    if missing or worst is None:
+        report.verdict("tile-edge", False, f"{missing} of {total} edge paths missing")
+    else:
+        report.verdict("tile-edge", worst >= 0, f"worst {worst:.1f} ps, {total} paths")
 
 
 def read_layout(work):
@@ -276,13 +317,15 @@ def read_layout(work):
     if drc is not None:
         report.verdict("drc", drc == 0, f"{drc} violations")
 
-    # Ring links, fold and crossings, where the design has them
+    # Ring links, fold, crossings and tile edges, where the design has them
     if design == "rds_chain_array":
         read_ring(os.path.join(reports_dir, "6_ring.rpt"), report)
-    elif design == "rds_array":
+    elif design == "rds_tile":
         read_fold(os.path.join(reports_dir, "6_fold.rpt"), report)
+        read_edges(os.path.join(reports_dir, "6_edge.rpt"), ["ports"], report)
     elif design == "rds_top":
         read_crossings(os.path.join(reports_dir, "6_crossing.rpt"), report)
+        read_edges(os.path.join(reports_dir, "6_edge.rpt"), [str(tile) for tile in range(TILES)], report)
 
     return not report.failed
 

@@ -8,6 +8,7 @@ rtl/rds_seq.v
 rtl/rds_merge.v
 rtl/rds_chain.v
 rtl/rds_tbstore.v
+rtl/rds_tile.v
 rtl/rds_tballoc.v
 rtl/rds_tbwalk.v
 rtl/rds_tbpack.v

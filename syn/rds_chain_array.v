@@ -1,4 +1,4 @@
-// Chain, one array and its traceback for synthesis
+// Chain, one tile and its traceback for synthesis
 
 `include "rds_defs.vh"
 `include "rds_core_defs.vh"
@@ -91,7 +91,6 @@ module rds_chain_array (
   localparam integer AW = `RDS_TB_ADDR_W;
   localparam integer DW = `RDS_DIAG_W;
   localparam integer WIN_W = `RDS_TB_WIN * 8;
-  localparam integer REQ_W = 2 * AW + 1 + 16;
 
   wire [ARRAYS*CW-1:0] cmd;
   wire [ARRAYS*2-1:0] band;
@@ -155,12 +154,18 @@ module rds_chain_array (
   assign other_tbw_req_o = tbw_req[ARRAYS-1:1];
   assign other_tbw_d_o = tbw_d[ARRAYS*DW-1:DW];
 
-  // Array zero
-  wire dir_we;
-  wire [AW-1:0] dir_addr;
-  wire [511:0] dir_bytes;
+  // Tile zero: the array, its traceback store and the store's read window
+  wire rd_valid;
+  wire [AW-1:0] rd_addr0;
+  wire [AW-1:0] rd_addr1;
+  wire rd_two;
+  wire [15:0] rd_base;
+  wire tile_rt_valid;
+  wire [WIN_W-1:0] tile_rt_bytes0;
+  wire [WIN_W-1:0] tile_rt_bytes1;
+  wire tile_idle;
 
-  rds_array u_array (
+  rds_tile u_tile (
       .clk        (clk),
       .rst_n      (rst_n),
       .band_i     (band[1:0]),
@@ -172,80 +177,42 @@ module rds_chain_array (
       .part_o     (part),
       .dir_valid_o(dir_valid_o),
       .dir_d_o    (dir_d_o),
-      .dir_bytes_o(dir_bytes),
-      .dir_we_o   (dir_we),
-      .dir_addr_o (dir_addr)
+      .rd_valid_i (rd_valid),
+      .rd_addr0_i (rd_addr0),
+      .rd_addr1_i (rd_addr1),
+      .rd_two_i   (rd_two),
+      .rd_base_i  (rd_base),
+      .rt_valid_o (tile_rt_valid),
+      .rt_bytes0_o(tile_rt_bytes0),
+      .rt_bytes1_o(tile_rt_bytes1),
+      .idle_o     (tile_idle)
   );
 
-  // Keep the request and return registers of the traceback unit, so that the
-  // store and engine paths are timed as they are in the whole block.
-  wire rd_valid;
-  wire [AW-1:0] rd_addr0;
-  wire [AW-1:0] rd_addr1;
-  wire rd_two;
-  wire [15:0] rd_base;
-  wire store_rt_valid;
-  wire [WIN_W-1:0] store_rt_bytes0;
-  wire [WIN_W-1:0] store_rt_bytes1;
-  reg req_valid_reg;
-  reg [REQ_W-1:0] req_reg;
+  // Register the read windows, as the traceback unit does after its merge,
+  // so that the engine paths are timed as they are in the whole block.
   reg rt_valid_reg;
   reg [WIN_W-1:0] rt_bytes0_reg;
   reg [WIN_W-1:0] rt_bytes1_reg;
 
-  // Register engine reads
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid_reg <= 1'b0;
-    end else begin
-      req_valid_reg <= rd_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    req_reg <= {rd_base, rd_two, rd_addr1, rd_addr0};
-  end
-
-  // Register store returns
   always @(posedge clk) begin
     if (!rst_n) begin
       rt_valid_reg  <= 1'b0;
       rt_bytes0_reg <= {WIN_W{1'b0}};
       rt_bytes1_reg <= {WIN_W{1'b0}};
     end else begin
-      rt_valid_reg  <= store_rt_valid;
-      rt_bytes0_reg <= store_rt_bytes0;
-      rt_bytes1_reg <= store_rt_bytes1;
+      rt_valid_reg  <= tile_rt_valid;
+      rt_bytes0_reg <= tile_rt_bytes0;
+      rt_bytes1_reg <= tile_rt_bytes1;
     end
   end
 
-  // Traceback store, allocation unit and engine
-  wire store_idle;
+  // Allocation unit and engine
   wire alloc_idle;
   wire engine_idle;
   wire walk_dir;
   wire [DW-1:0] walk_front;
   wire walk_active;
   wire retire;
-
-  rds_tbstore u_store (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .band_i     (band[1:0]),
-      .pos_i      (position[1:0]),
-      .wr_en_i    (dir_we),
-      .wr_addr_i  (dir_addr),
-      .wr_bytes_i (dir_bytes),
-      .rd_valid_i (req_valid_reg),
-      .rd_addr0_i (req_reg[0+:AW]),
-      .rd_addr1_i (req_reg[AW+:AW]),
-      .rd_two_i   (req_reg[2*AW]),
-      .rd_base_i  (req_reg[2*AW+1+:16]),
-      .rt_valid_o (store_rt_valid),
-      .rt_bytes0_o(store_rt_bytes0),
-      .rt_bytes1_o(store_rt_bytes1),
-      .idle_o     (store_idle)
-  );
 
   rds_tballoc u_alloc (
       .clk          (clk),
@@ -319,7 +286,7 @@ module rds_chain_array (
       .idle_o          (engine_idle)
   );
 
-  assign tb_idle_o = store_idle & alloc_idle & engine_idle & ~req_valid_reg & ~rt_valid_reg;
+  assign tb_idle_o = tile_idle & alloc_idle & engine_idle & ~rt_valid_reg;
 
   // Other arrays' band and position have no load here
   wire unused = ^{band[ARRAYS*2-1:2], position[ARRAYS*2-1:2]};

@@ -6,7 +6,7 @@ add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # Build the cell grid
-# The M7 straps run over the arrays, which route up to M6 and take their
+# The M7 straps run over the tiles, which route up to M6 and take their
 # supplies from above.
 define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M7}
 add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
@@ -19,8 +19,8 @@ add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
 add_pdn_connect -grid {top} -layers {M6 M7}
 
-# Reach the arrays through M7
-define_pdn_grid -name {arrays} -voltage_domains {CORE} -macro -cells {rds_array} \
+# Reach the tiles through M7
+define_pdn_grid -name {arrays} -voltage_domains {CORE} -macro -cells {rds_tile} \
   -halo {2.0 2.0 2.0 2.0}
 add_pdn_connect -grid {arrays} -layers {M6 M7}
 

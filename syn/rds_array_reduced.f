@@ -1,5 +1,0 @@
-+define+RDS_TB_DEPTH_LOG2=9
-+incdir+rtl
-rtl/rds_pe.v
-rtl/rds_max4.v
-rtl/rds_array.v
