@@ -62,10 +62,13 @@ endif
 # The tile routes up to M6 and leaves M7 to the block above it, whose power
 # straps on M7 reach the tile's own grid. The ring and the other ports of the
 # chain switch sit on the bottom edge, the edge that faces the switch, and the
-# store's read ports on the top edge, with the store macros.
+# store's read ports in the middle of the top edge, between the store macros.
 ifeq ($(DESIGN_NAME),rds_tile)
-export CORE_UTILIZATION = 55
+export CORE_UTILIZATION = 50
 export MAX_ROUTING_LAYER = M6
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/rds_tile_macros.tcl
+export STORE_MACROS = ^u_store\..*g_cols\\?\[(\d)\\?\]
+export STORE_PIN_MARGIN = 50
 export IO_CONSTRAINTS = $(SYN_DIR)/rds_tile_pins.tcl
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/rds_tile_pins.tcl
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*

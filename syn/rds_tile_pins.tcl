@@ -35,11 +35,14 @@ set_io_pin_constraint -pin_names $ring_out \
 set_io_pin_constraint -pin_names $ring_in \
   -region [format "bottom:%.3f-%.3f" [expr {$middle + 1.0}] [expr {$middle + 1.0 + $span}]]
 
-# Keep the other switch ports on the bottom edge, and the store's on the top
-# The top edge faces the outer side of the block in every orientation of the
-# ring, where the traceback engines are, so the read window stays out of the
-# channel between the tiles.
+# Keep the other switch ports on the bottom edge, and the store's in the middle
+# of the top edge, between the store macros. The top edge faces the outer side
+# of the block in every orientation of the ring, where the traceback engines
+# are, so the read window stays out of the channel between the tiles.
 set_io_pin_constraint -pin_names $switch_ports -region bottom:*
-set_io_pin_constraint -pin_names $store_ports -region top:*
+set store_margin $::env(STORE_PIN_MARGIN)
+set die_width [expr {([$die xMax] - [$die xMin]) / double([$block getDbUnitsPerMicron])}]
+set_io_pin_constraint -pin_names $store_ports \
+  -region [format "top:%.3f-%.3f" $store_margin [expr {$die_width - $store_margin}]]
 puts "tile pins: [llength $ring_out] ring outputs and [llength $ring_in] ring inputs around x = $middle um,\
   [llength $switch_ports] more on the bottom edge, [llength $store_ports] store ports on the top edge"
