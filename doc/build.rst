@@ -268,7 +268,13 @@ Variable            Effect
                     (``rds_pe`` alone for ``rds_chain_array``). Give ``EQUIV_UNITS=`` for a
                     flat synthesized netlist
 ``HARD_UNITS``      units that the netlists hold only as black boxes, such as a block laid out
-                    on its own, which its own proofs cover
+                    on its own, which its own proofs cover. ``rds_tile`` for a routed
+                    ``rds_top`` by default
+``LAYOUT_ONLY``     ``1`` proves only the routed netlist against the synthesized one, for a
+                    synthesized netlist that keeps no unit apart. On by default for a routed
+                    ``rds_top``, whose layout synthesis keeps none
+``HARD_NETLISTS``   netlists that ``make gates`` reads beside ``NETLIST`` for its hard units,
+                    the routed ``rds_tile`` for a routed ``rds_top`` by default
 ``GATE_JOBS``       tests that ``make gates`` runs at a time, 2 by default
 ==================  ============================================================================
 
@@ -283,6 +289,13 @@ layout against the RTL unit by unit and then the routed netlist against it, gate
 registers paired by name::
 
     make equiv DESIGN=rds_chain_array NETLIST=build/pnr/rds_chain_array/results/asap7/rds_chain_array/base/6_final.v
+
+The routed tile is proved the same way, with ``DESIGN=rds_tile`` and its own ``6_final.v``. The
+routed whole block is proved against the synthesized netlist of its layout with the tiles as black
+boxes, and runs in the simulator with the routed tile netlist in their place::
+
+    make equiv DESIGN=rds_top NETLIST=build/pnr/rds_top/results/asap7/rds_top/base/6_final.v
+    make gates DESIGN=rds_top NETLIST=build/pnr/rds_top/results/asap7/rds_top/base/6_final.v
 
 Each proof prints a ``PASS`` or ``FAIL`` line with its time, and ``build/gates/DESIGN/equiv/results.txt``
 has one line a job. A proof that runs out of its time or memory budget fails. The gate-level tests
