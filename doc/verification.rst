@@ -1655,7 +1655,19 @@ Netlist                        Made by                          Proved against
 ``rds_chain_array``, PE kept   ``make pnr``, synthesis          the RTL, unit by unit
 ``rds_chain_array``, routed    ``make pnr``                     the netlist of the line above,
                                                                 registers paired by name
+``rds_tile``, PE kept          ``make pnr``, synthesis          the RTL, unit by unit
+``rds_tile``, routed           ``make pnr``                     the netlist of the line above,
+                                                                registers paired by name
+``rds_top``, tiles as boxes    ``make pnr``, synthesis          not proved
+``rds_top``, routed            ``make pnr``                     the netlist of the line above,
+                                                                tiles as hard units
 =============================  ===============================  ===============================
+
+The synthesized netlist of the tile's layout (450,114 cells) was proved against the RTL in two
+jobs, ``rds_pe`` (6,346 cells) in 7 s and the rest of the tile with the PEs as black boxes (43,966
+cells) in 97 s, with the RTL's open values (reads past the end of the store's row arrays) as
+don't-care. The synthesized netlist of the block layout keeps no unit apart, and its job against
+the RTL is not run (``LAYOUT_ONLY``).
 
 ``make equiv DESIGN=rds_chain_array NETLIST=...`` ran the chain on the
 routed netlist of ``make pnr DESIGN=rds_chain_array`` (Constraints,
@@ -1712,6 +1724,12 @@ models and no timing, from unknown register values:
        4x64, 2x128 and 1x256
    * - ``gates_top_reset_mid_tb``
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
+
+The synthesized netlist of the block layout, with the synthesized netlist of the tile's layout in
+place of its four black boxes (``HARD_NETLISTS``), passed all four tests, run two at a time, in 4
+minutes 46 seconds: ``gates_xstart`` in 48.1 s, ``gates_top_one_queue`` in 129.0 s,
+``gates_top_tb_directed`` in 161.1 s and ``gates_top_reset_mid_tb`` in 152.1 s. It was of the RTL
+before the last trap unit and queue changes, and no routed netlist has run yet.
 
 ``make gates DESIGN=rds_top`` ran the four tests two at a time on a netlist
 of the release RTL from ``make gates-netlist DESIGN=rds_top``, and all
