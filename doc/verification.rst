@@ -1657,10 +1657,12 @@ Netlist                        Made by                          Proved against
                                                                 registers paired by name
 ``rds_tile``, PE kept          ``make pnr``, synthesis          the RTL, unit by unit
 ``rds_tile``, routed           ``make pnr``                     the netlist of the line above,
-                                                                registers paired by name
+                                                                registers paired by name, once
+                                                                a layout has finished
 ``rds_top``, tiles as boxes    ``make pnr``, synthesis          not proved
 ``rds_top``, routed            ``make pnr``                     the netlist of the line above,
-                                                                tiles as hard units
+                                                                tiles as hard units, once a
+                                                                layout has finished
 =============================  ===============================  ===============================
 
 The synthesized netlist of the tile's layout (450,114 cells) was proved against the RTL in two
