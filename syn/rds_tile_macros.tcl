@@ -17,18 +17,11 @@ foreach half {0 1} {
   }
 }
 
-# Snap a place in microns to the row grid in database units
-proc snap {microns origin grid} {
-  global dbu
-  return [expr {$origin + int(round(($microns * $dbu - $origin) / $grid)) * $grid}]
-}
-
-# Take the grid from the rows
-set row [lindex [$block getRows] 0]
-set site [$row getSite]
-set site_width [$site getWidth]
-set row_height [$site getHeight]
-lassign [$row getOrigin] row_x row_y
+# Take the row height
+# The macro placer's own command puts every macro pin on a routing track. A
+# macro placed on the row grid alone left 2,092 pins without an access point,
+# and global routing stopped.
+set row_height [[[lindex [$block getRows] 0] getSite] getHeight]
 
 # Stack each half in a column at a top corner
 # PE 0 reads the ring inputs right of the middle of the bottom edge, so the
@@ -55,8 +48,8 @@ foreach {half side} {0 right 1 left} {
       set orient MY
     }
     set y [expr {[$core yMax] / double($dbu) - $halo - $height - $step * ($height + $spacing)}]
-    $inst setOrient $orient
-    $inst setLocation [snap $x $row_x $site_width] [snap [expr {$y - $row_height / double($dbu)}] $row_y $row_height]
+    place_macro -macro_name [$inst getName] -location [list $x [expr {$y - $row_height / double($dbu)}]] \
+      -orientation $orient
     $inst setPlacementStatus FIRM
     set box [$inst getBBox]
     puts [format "store placement: %s at %.3f %.3f to %.3f %.3f, %s" [$inst getName] \

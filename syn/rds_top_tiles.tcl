@@ -14,19 +14,6 @@ if {[lsort [dict keys $tiles]] ne {0 1 2 3}} {
   error "tile placement: found tiles [lsort [dict keys $tiles]], not 0 to 3"
 }
 
-# Snap a place in microns to the row grid in database units
-proc snap {microns origin grid} {
-  global dbu
-  return [expr {$origin + int(round(($microns * $dbu - $origin) / $grid)) * $grid}]
-}
-
-# Take the grid from the rows
-set row [lindex [$block getRows] 0]
-set site [$row getSite]
-set site_width [$site getWidth]
-set row_height [$site getHeight]
-lassign [$row getOrigin] row_x row_y
-
 # Centre the ring on the core
 # Tiles 0 and 1 sit above the channel and tiles 3 and 2 below it, so the ring
 # runs 0, 1, 2, 3 clockwise round the chain switch in the channel. The right
@@ -47,12 +34,12 @@ set places [list \
   2 [list [expr {$centre_x + $gap}] [expr {$centre_y - $channel - $height}] R180] \
   3 [list [expr {$centre_x - $gap - $width}] [expr {$centre_y - $channel - $height}] MX]]
 
-# Place and fix the tiles
+# Place the tiles
+# The macro placer's own command puts every pin of a tile on a routing track.
 foreach {index place} $places {
   lassign $place x y orient
   set inst [dict get $tiles $index]
-  $inst setOrient $orient
-  $inst setLocation [snap $x $row_x $site_width] [snap $y $row_y $row_height]
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient
   $inst setPlacementStatus FIRM
   set box [$inst getBBox]
   if {[$box xMin] < [$core xMin] || [$box yMin] < [$core yMin] || [$box xMax] > [$core xMax]
