@@ -218,8 +218,9 @@ change. ``make mutants`` runs the rows whose unit is listed in ``dv/mutants/enab
 survivor that has been proved equivalent can be waived in ``dv/mutants/waived.list`` with its id
 and reason, which names its proof in ``formal/mutants/``. At most two rows can be waived without a
 proof, and ``make mutants`` fails its ``mutant-waivers`` check when more are, or when a named proof
-is missing. It does not run the proofs, and ``make formal`` runs them all. A proof's harness can go
-stale when a port of its module changes, and then fails at once. You rerun them with eqy, one or
+is missing. A surviving row with a proof passes as ``proved equivalent by`` its proof, and one of
+the two others as ``waived without a proof``. ``make mutants`` does not run the proofs, and ``make
+formal`` runs them all. A proof's harness can go stale when a port of its module changes, and then fails at once. You rerun them with eqy, one or
 more at a time, and should do so whenever the module of a waived row changes::
 
     formal/mutants/prove.sh --jobs 2 m047 m049
@@ -267,7 +268,13 @@ Variable            Effect
                     (``rds_pe`` alone for ``rds_chain_array``). Give ``EQUIV_UNITS=`` for a
                     flat synthesized netlist
 ``HARD_UNITS``      units that the netlists hold only as black boxes, such as a block laid out
-                    on its own, which its own proofs cover
+                    on its own, which its own proofs cover. ``rds_tile`` for a routed
+                    ``rds_top`` by default
+``LAYOUT_ONLY``     ``1`` proves only the routed netlist against the synthesized one, for a
+                    synthesized netlist that keeps no unit apart. On by default for a routed
+                    ``rds_top``, whose layout synthesis keeps none
+``HARD_NETLISTS``   netlists that ``make gates`` reads beside ``NETLIST`` for its hard units,
+                    the routed ``rds_tile`` for a routed ``rds_top`` by default
 ``GATE_JOBS``       tests that ``make gates`` runs at a time, 2 by default
 ==================  ============================================================================
 
@@ -282,6 +289,13 @@ layout against the RTL unit by unit and then the routed netlist against it, gate
 registers paired by name::
 
     make equiv DESIGN=rds_chain_array NETLIST=build/pnr/rds_chain_array/results/asap7/rds_chain_array/base/6_final.v
+
+The routed tile is proved the same way, with ``DESIGN=rds_tile`` and its own ``6_final.v``. The
+routed whole block is proved against the synthesized netlist of its layout with the tiles as black
+boxes, and runs in the simulator with the routed tile netlist in their place::
+
+    make equiv DESIGN=rds_top NETLIST=build/pnr/rds_top/results/asap7/rds_top/base/6_final.v
+    make gates DESIGN=rds_top NETLIST=build/pnr/rds_top/results/asap7/rds_top/base/6_final.v
 
 Each proof prints a ``PASS`` or ``FAIL`` line with its time, and ``build/gates/DESIGN/equiv/results.txt``
 has one line a job. A proof that runs out of its time or memory budget fails. The gate-level tests
