@@ -394,6 +394,104 @@ anti-diagonal. The store holds 8,192 anti-diagonals, so a job whose
 terminating anti-diagonal would be above 8,191 traps with cause traceback
 depth at anti-diagonal 8,192.
 
+Prefilter bound
+---------------
+
+A global score-only job can ask to be screened before it takes an array
+(Interface guide, Screening). The prefilter computes a lower bound ``B`` on
+the unit-cost edit count (a mismatch or a gap position costs one) of every
+global alignment of the two sequences that stays inside a band of ``W``
+diagonals, where ``W`` is the job's band width. The band is sheared along the
+line from the start corner to the end corner, not steered like the band of
+the arrays. The job is filtered when ``B`` is above the descriptor's limit
+``E``.
+
+Axes and band
+~~~~~~~~~~~~~
+
+The longer sequence gives the columns and the other the rows. On a tie the
+target gives the columns, so the query gives the columns only when
+``M > N``. ``Ls`` is the number of columns, ``Lo`` the number of rows,
+``a(j)`` the residue of column ``j`` and ``b(i)`` that of row ``i``.
+Residues are compared at the width of the job's alphabet. With
+``D = Ls - Lo`` and ``h = W/2``, diagonal ``k = j - i`` is in the band at
+column ``j`` when
+
+.. code-block:: text
+
+   c(j) - h <= k <= c(j) + h - 1,      c(j) = floor(j * D / Ls)
+
+``c(j)`` grows by 0 or 1 from one column to the next and is accumulated,
+never divided: an accumulator gains ``D`` per column, and whenever it reaches
+``Ls`` it loses ``Ls`` and ``c`` grows by one. ``c(0) = 0`` and
+``c(Ls) = D``, so both corners lie on the band's centre line. The highest
+row in the band at column ``j`` is ``top(j) = j - c(j) + h``.
+
+Runs
+~~~~
+
+Cell ``(j, k)`` is open when its row ``i = j - k`` lies in 1 to ``Lo``, ``k``
+is in the band at column ``j``, and ``a(j) = b(i)``. ``run(j, k)`` is the
+number of consecutive columns ``j, j+1, ...``, none beyond ``Ls``, whose cell
+on diagonal ``k`` is open, capped at 16. ``R(j)`` is the largest
+``run(j, k)`` over all ``k``, and 0 when no cell of column ``j`` is open. A
+run also ends where the band's lower edge rises past its diagonal.
+
+The walk
+~~~~~~~~
+
+A job with ``D > E`` is filtered at once with ``B = D``, and its sequences
+are not read. Otherwise the walk starts at stop ``p = 1`` with a count of 0
+and repeats the following steps, in this order:
+
+1. If ``p > Ls``, the walk ends.
+2. If a residue that stop ``p`` needs is bad, the walk ends and is
+   incomplete.
+3. If ``p + R(p) > Ls``, the walk ends.
+4. If ``R(p) = 16``, the walk moves to ``p + 16`` at no cost. Otherwise it
+   moves to ``p + R(p) + 1`` and the count grows by one. If the count is now
+   above ``E``, the walk stops early.
+
+Stop ``p`` needs the residues of columns 1 to ``min(p + 15, Ls)`` and of rows
+1 to ``min(Lo, top(min(p + 15, Ls)))``, which are all the residues that
+``R(p)`` and the stops before it can read. A residue is bad when its read
+returned an error or its index is outside its declared window, the
+conditions under which the run of the job traps (Traps).
+
+A walk that stops early filters the job with ``B = E + 1``. Any other walk
+passes the job with ``B = max(count, D)``, which is at most ``E``. A walk
+that ended in step 2 marks the pass as incomplete.
+
+Why B is a lower bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+Take any global alignment whose cells ``(i, j)`` with ``j >= 1`` all lie in
+the band, and let ``e`` be its edit count. Every global alignment has at least
+``D`` gap positions, so ``D <= e``. Assign each move of the alignment to a
+column: a move that consumes a column belongs to that column, and a move that
+consumes only a row belongs to the next column consumed. Consider a stop
+``p`` that costs one, with ``p + R(p) <= Ls`` and ``R(p) < 16``. If the moves
+assigned to columns ``p`` to ``p + R(p)`` held no edit, they would all be
+matched diagonal moves on one diagonal, so that diagonal would have
+``R(p) + 1`` open cells from column ``p`` onwards, which contradicts the
+maximum ``R(p)``. Each stop that costs one therefore holds an edit of the
+alignment in its own columns, and the column ranges of the stops do not
+overlap, so the count never exceeds ``e``. The walk stops early only when
+the count reaches ``E + 1``, so ``B = E + 1`` does not exceed ``e`` either.
+The reference model checks ``B`` against a unit-cost dynamic program
+confined to the band on every job it screens.
+
+The bound holds only for alignments inside the sheared band. An alignment
+that strays more than ``h`` diagonals from the corner line, such as one with
+a long insertion or deletion near one end, can cost fewer edits than ``B``.
+For example, with ``W = 64``, a target of 2,000 bases and a query made of the
+target without its first 40 bases followed by 40 other bases, the cheap
+alignment runs on diagonal 40 for most of its length, outside the band
+(diagonals -32 to 31). The walk then meets only chance matches and counts
+far more than the 80 edits of that alignment, which the adaptive band of the
+arrays can follow, so with ``E = 333`` the job is filtered. Screening is
+therefore meant for pairs that are expected to align near the corner line.
+
 PE utilization
 --------------
 

@@ -245,7 +245,8 @@ later cycle.
 Reset returns all registers and fields to the reset values in the register
 tables, all queues to idle with their indices at 0, all parameter sets to not
 valid with a count of 0, the partition to 4x64 and the statistics counters to
-0. It drops all jobs and all outstanding AXI transactions. The memory system
+0. It drops all jobs, including jobs being screened and filtered jobs whose
+records wait, and all outstanding AXI transactions. The memory system
 must therefore be reset together with the block, on the same ``rst_n``,
 because a response to a transaction issued before the reset would be taken
 for a new one. RAM contents (parameter set storage, sequence buffers,
@@ -443,6 +444,18 @@ Global registers
      - RO
      - 0
      - halts of all queues
+   * - ``0x00B0``
+     - 31:0
+     - STAT_SCREENED
+     - RO
+     - 0
+     - completion records of screened jobs made visible
+   * - ``0x00B4``
+     - 31:0
+     - STAT_FILTERED
+     - RO
+     - 0
+     - completion records of filtered jobs made visible
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -801,6 +814,10 @@ burst of four beats.
      - ZDROP_EN
      - Z-drop enable
    * -
+     - 7
+     - SCREEN
+     - screen the job before it runs (see Screening)
+   * -
      - 10:8
      - SET
      - parameter set, 0 to 7
@@ -848,6 +865,11 @@ burst of four beats.
      - 15:0
      - TARGET_LEN
      - ``N``, the number of target columns
+   * - 44
+     - 15:0
+     - LIMIT
+     - ``E``, the largest edit bound with which a screened job passes,
+       unsigned
    * - 48
      - 63:0
      - RESULT_BASE
@@ -857,8 +879,8 @@ burst of four beats.
      - RESULT_SIZE
      - result buffer size in bytes (traceback jobs)
 
-Bits 7 and 15:11 of the halfword at byte 0, and bytes 44 to 47 and 60 to 63,
-are reserved.
+Bits 15:11 of the halfword at byte 0, and bytes 46, 47 and 60 to 63, are
+reserved. A job with SCREEN clear ignores LIMIT.
 The block ignores them, and you should write them as 0.
 
 Validation
@@ -894,13 +916,18 @@ fails decides the outcome.
      - for a traceback job, RESULT_BASE is a multiple of 4
      - trap, cause DESC
    * - 7
+     - for a job with SCREEN set, MODE is global and TB is 0
+     - trap, cause DESC
+   * - 8
      - the band width equals the width of the group that picked the job
      - the job is parked, not trapped (see Width parking)
-   * - 8
+   * - 9
      - parameter set SET is valid
      - trap, cause SET
 
-Window lengths and start offsets are not checked at dispatch. A residue
+Rule 7 exists because the bound of the prefilter holds only for alignments
+that reach the end corner, which an extension or local alignment need not
+do. Window lengths and start offsets are not checked at dispatch. A residue
 outside its window traps only when the job needs it (see Traps). A score-only
 job ignores RESULT_BASE and RESULT_SIZE.
 
@@ -950,6 +977,18 @@ four beats to ``CPL_BASE + 64*(s mod 2^RING_SIZE.CPL)``.
      - 10
      - TB
      - the job was a traceback job
+   * -
+     - 11
+     - FILTERED
+     - the job was screened and filtered, and did not run
+   * -
+     - 12
+     - SCREENED
+     - the job was screened
+   * -
+     - 13
+     - INCOMPLETE
+     - the screening walk ended on a bad residue, and the job passed
    * - 2
      - 15:0
      - TAG
@@ -1031,6 +1070,10 @@ four beats to ``CPL_BASE + 64*(s mod 2^RING_SIZE.CPL)``.
      - START_J
      - start cell column of the alignment (traceback jobs)
    * - 56
+     - 31:0
+     - BOUND
+     - ``B``, the edit bound of a screened job
+   * - 60
      - 
      - 
      - reserved, written as 0
@@ -1039,8 +1082,16 @@ A field that is not valid is written as 0. For a job that did not trap,
 SCORE and the end cell follow the chapter Alignment algorithm, section
 Results by mode, LAST_D is the terminating anti-diagonal, and GMAX starts at
 0 in cell (0, 0). The fields of a trapped job are given under Traps. Bits
-15:11 of the halfword at byte 0 and bits 15:4 of the halfword at byte 10 are
+15:14 of the halfword at byte 0 and bits 15:4 of the halfword at byte 10 are
 written as 0.
+
+A job that was screened has SCREENED set and BOUND equal to ``B`` in every
+record it gets, its trap record included. A job that was not screened, or
+that trapped at dispatch, writes SCREENED, FILTERED, INCOMPLETE and BOUND as
+0. The record of a filtered job has FILTERED and SCREENED set and BOUND,
+TAG, INDEX, SEQ and QUEUE filled in, and every other field 0. The record of
+a job that passed screening is the record it would get without screening,
+with SCREENED, INCOMPLETE and BOUND added.
 
 Operation records
 ~~~~~~~~~~~~~~~~~
@@ -1151,6 +1202,47 @@ The completion record is issued once all record writes of the job have
 returned OKAY. CPL_PROD advances past it when its write returns OKAY, and its
 parameter set is released in that cycle.
 
+Screening
+~~~~~~~~~
+
+A global score-only job with SCREEN set is screened before it takes an
+array. The prefilter of its group's leader computes the edit bound ``B`` of
+the job (Alignment algorithm guide, Prefilter bound) while the job waits in
+the group's next-job slot and the current job runs. A job whose ``B`` is
+above LIMIT is filtered: it completes with a record marked FILTERED and never
+runs. A job that passes runs exactly as it would without screening, and its
+record carries ``B``. A job whose length difference is above LIMIT is
+filtered at once, without reading its sequences.
+
+The prefilter covers 64 diagonals of 4 columns per cycle, so a band of 64
+takes 4 columns per cycle, a band of 128 takes 2 and a band of 256 takes 1,
+as long as the sequences arrive fast enough. It reads both sequences through
+its own read requester from their first aligned residue. Its reads are
+metered for all four groups together: on average at most 6 bytes per cycle
+of bursts (one 256-byte burst per 43 cycles) and at most 6 of the 16 reads
+in flight, so descriptors and the streams of running jobs keep the rest.
+When all four prefilters screen at once, DNA is screened at about 3 columns
+per cycle each and protein at about 0.75. The job's slot fetches the first
+bursts of both sequences as it does for any job, so a job that passes can
+start at once and fetches only the rest for its run. A screened job is ready
+to start once it has passed and its first residues are in its slot.
+
+Screening never traps. A bad residue that the walk needs (a read error or a
+residue outside its window) ends the walk, and the job passes with its record
+marked INCOMPLETE and the count so far. Its run then traps at the first
+anti-diagonal that needs the bad residue, as for any job, and because a
+global job needs every residue it always does. The trap record carries
+SCREENED, INCOMPLETE and BOUND. A job filtered at once reads nothing and
+cannot trap on its sequences.
+
+A filtered job completes through its group leader's completion path, behind
+the completion of every job picked earlier on that group, so the ordering
+rules below hold for it unchanged. Up to 8 filtered jobs per group wait there
+for their turn. With those 8 places full, a filtered job keeps its slot and
+the group picks nothing new until a place frees. A screened job holds its
+parameter set from dispatch, counts as in flight, and releases the set when
+its record returns OKAY, like every job.
+
 Ordering rules
 ~~~~~~~~~~~~~~
 
@@ -1191,7 +1283,7 @@ The pending bit of queue ``q`` is set by any of these events:
 - A completion record of the queue fails to write (at its error response).
 
 For coalescing the queue counts completion records made visible since the
-count was last cleared. When the count reaches COALESCE.COUNT, the pending bit
+count was last cleared, the records of filtered jobs included. When the count reaches COALESCE.COUNT, the pending bit
 is set and the count clears, in the cycle in which CPL_PROD shows the record.
 When COALESCE.TIMER is nonzero a timer starts as the count leaves 0, and when
 it has run TIMER cycles with the count still nonzero, the pending bit is set
@@ -1313,6 +1405,14 @@ pick in every cycle of the change, including the cycle after the write, and
 their jobs start as they would without it. Only the leaders of affected
 arrays skip the pick in the cycle after an accepted write.
 
+A job being screened on an affected array has not started, so it is
+squashed back with its slot in step 1. A drain never waits for screening. A
+filtered job whose record waits in the completion path of an affected leader
+has completed its work. It is written in its turn, and the drain ends only
+once no such record waits on an affected array. A screened first job of a new
+group counts for step 5 once it has passed with its first residues in its
+slot.
+
 A queue that is halting or halted keeps its state, its ENABLE and its trap
 registers across the change. The halt has already squashed its jobs younger
 than the trapped job. A job older than the trapped job that waits to start on
@@ -1333,7 +1433,9 @@ home to STEER while the queue has no job in flight, it moves at once. If it
 has jobs in flight, STEER_PENDING is set and the queue is not picked until
 they have all left flight, and it then moves and STEER_PENDING clears. A
 second write while the change is pending replaces its target. No array stops
-for a steering change.
+for a steering change. A job being screened, and a filtered job whose record
+waits, are in flight, so the queue moves only after their records have
+returned.
 
 Width parking
 ~~~~~~~~~~~~~
@@ -1571,6 +1673,10 @@ cleared by reset.
    * - STAT_TRAPS
      - halts of all queues, on a trap or a failed completion record, with
        every queue that halts in a cycle counted
+   * - STAT_SCREENED
+     - completion records made visible with SCREENED set
+   * - STAT_FILTERED
+     - completion records made visible with FILTERED set
 
 Every array of a group counts the same busy cycles as the group's leader,
 because each anti-diagonal takes one cycle of all of them. A job that runs to
@@ -1670,6 +1776,19 @@ index, parameter set or array, and what happens.
      - The read returns the value before the write.
    * - Read return for a job in the cycle in which that job is squashed
      - The return is dropped.
+   * - Squash (a trap of an older job of the queue, a halt, a queue reset
+       or a partition squash-back) of a job being screened
+     - The walk is abandoned, the screening reads in flight are dropped when
+       they return, the set is released and no record is written. RESUME
+       screens the job again.
+   * - Squash of a queue whose filtered job waits in a completion path
+     - A filtered job that the squash covers is removed with no record and
+       its set is released. An older filtered job of the queue is written.
+   * - Publish in the cycle of the dispatch of a screened job
+     - As for any dispatch, the dispatch wins and the publish is rejected.
+   * - Screening verdict of a job in the cycle in which its queue is
+       squashed
+     - The squash wins. No record is written.
    * - Trap commits of different queues, or their completion records, in one
        cycle
      - Independent. The order between queues is free.
