@@ -487,9 +487,10 @@ a long insertion or deletion near one end, can cost fewer edits than ``B``.
 For example, with ``W = 64``, a target of 2,000 bases and a query made of the
 target without its first 40 bases followed by 40 other bases, the cheap
 alignment runs on diagonal 40 for most of its length, outside the band
-(diagonals -32 to 31). The walk then meets only chance matches and counts
-far more than the 80 edits of that alignment, which the adaptive band of the
-arrays can follow, so with ``E = 333`` the job is filtered. Screening is
+(diagonals -32 to 31). The walk then meets only chance matches, and without
+a limit it counts 510 stops, far more than the 80 edits of the alignment that
+the adaptive band of the arrays finds for the same job. With ``E = 333`` the
+job is filtered with ``B = 334``. Screening is
 therefore meant for pairs that are expected to align near the corner line.
 
 PE utilization

@@ -3,7 +3,8 @@ Design review
 
 The findings below are faults of the architecture, each shown by a concrete
 case, with its fix and the test that covers it. The architecture was fixed
-for findings 1 to 15 before design work started. Cases A to E were found in
+for findings 1 to 15 before design work started, and for findings 16 to 19,
+which concern the prefilter, before it was built. Cases A to E were found in
 the fixed architecture and are now design rules of the Interface and
 Alignment algorithm guides.
 
@@ -192,6 +193,59 @@ is not yet in the suite is marked "not yet written" until it lands.
      - Utilization is measured over the window in which every array has work
        waiting or running, and the whole-run figure is reported beside it.
      - top_util_4x64 (``make util``) and top_util_4x64_short
+   * - 16
+     - A partition change whose new group's first job is screened. Screening
+       a 32,768-base job takes about 8,200 cycles, and a job that passed and
+       then refetched its sequences from the start needed about 200 cycles
+       more, so its first anti-diagonal came long after the 64 cycles.
+       Counting from the verdict instead would narrow the requirement.
+     - serious
+     - The slot fetches the first bursts of both sequences while the job is
+       screened, so a job that passes starts at once. The 64 cycles apply,
+       as for every job, to a first job that is ready when the drain ends,
+       and a screened job is ready once it has passed with its first
+       residues in its slot.
+     - top_screen_return (a first job that passes during the drain, and a
+       first job that is filtered during the drain)
+   * - 17
+     - An extension job whose query is the first 1,000 bases of a 1,300-base
+       target, with E = 200, is filtered at once with B = 300, although the
+       array finds a perfect extension. Local mode fails the same way. A
+       256-wide job with 50-base indels lay outside a 64-diagonal screening
+       band and was filtered.
+     - serious
+     - Screening is allowed only for global score-only jobs, and is a
+       descriptor error otherwise. The screening band has the job's own
+       width. The Alignment algorithm guide states that B bounds only
+       alignments inside the sheared band, with the case of a long indel
+       near one end.
+     - top_screen_desc (SCREEN in extension and local mode and with
+       traceback), top_screen_mixed (screening at widths 64, 128 and 256),
+       prefilter_random_w128 and prefilter_random_w256, the long-indel case
+       of model_selftest, and the model's band-confined check on every
+       screened job
+   * - 18
+     - Four prefilters screening protein at 4 columns per cycle ask for
+       32 bytes per cycle against 12.8 at 80% ready. Screening bursts fill
+       the read IDs and the read data channel, each read waits about 340
+       cycles, and a running protein job's double buffer runs dry, so its
+       array holds.
+     - serious
+     - The read DMA meters screening reads for all prefilters together: at
+       most 6 bytes per cycle and 6 reads in flight.
+     - top_screen_traffic, and the meter's assertions in the read DMA
+       checker (rdma_screen_full, rdma_screen_mixed)
+   * - 19
+     - Screened 6,000-base jobs whose last target beat returns SLVERR. An
+       unrelated pair could both trap and be filtered, a job filtered at
+       once never read the bad beat, and a related pair trapped when
+       screened but completed when not, so model and RTL could not both
+       follow the plan.
+     - moderate
+     - Screening never traps. A bad or out-of-window residue that the walk
+       needs ends the walk with a pass marked INCOMPLETE, and the run traps
+       under the ordinary rule. A job filtered at once reads nothing.
+     - top_screen_read_error and top_screen_trap_latency
    * - A
      - A partition change squashes a queue's next job, which has not
        started, while the queue's older job still streams its sequences. A

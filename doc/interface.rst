@@ -1229,7 +1229,8 @@ to start once it has passed and its first residues are in its slot.
 
 Screening never traps. A bad residue that the walk needs (a read error or a
 residue outside its window) ends the walk, and the job passes with its record
-marked INCOMPLETE and the count so far. Its run then traps at the first
+marked INCOMPLETE and its bound taken from the count so far (Alignment
+algorithm guide, Prefilter bound). Its run then traps at the first
 anti-diagonal that needs the bad residue, as for any job, and because a
 global job needs every residue it always does. The trap record carries
 SCREENED, INCOMPLETE and BOUND. A job filtered at once reads nothing and
@@ -1696,6 +1697,10 @@ completion waiting for the result writer, or with its record taken by the
 result writer but its write not yet issued. The sum of STAT_CELLS therefore
 equals the sum of CELLS over the completion records written, including those
 whose write failed.
+
+STAT_SCREENED and STAT_FILTERED count a record one cycle after STAT_JOBS
+counts it, so a read in that cycle can see STAT_JOBS ahead of them by the
+records of that cycle.
 
 STAT_TRAPS counts every halt, including one of a queue that is already
 halting. An older job that traps while its queue halts for a younger one
