@@ -773,7 +773,20 @@
     forward_jobs.push_back(job);
     watch_job(job);
 
-    // First jobs of the 64-wide groups on the way back
+    for (int q = 0; q < ARRAYS; q++) sw.doorbell(q);
+    sw.doorbell(wide_queue);
+
+    // Forward change once every array runs
+    sw.bus.poll(`RDS_REG_STATUS, 32'hF0, 32'hF0, 8000, met, value);
+    if (!met) record_error($sformatf("ACTIVE reads 0x%h, not every array started", value[7:4]));
+    first_return = return_labels.size();
+    timed_change({"4x64 to ", name}, code, forward_leaders, forward_jobs);
+    if (!filtered_forward)
+      ready_figures.push_back(return_labels.size() > first_return ? first_return : -1);
+
+    // First jobs of the 64-wide groups on the way back, rung only now. Rung earlier, they would
+    // park at the wide leader's picks during the first drain and hold back the job behind a
+    // filtered first job.
     for (int a = 0; a < ARRAYS; a++) begin
       if (!affected[a]) continue;
       return_leaders.push_back(a);
@@ -795,16 +808,7 @@
       return_jobs.push_back(job);
       watch_job(job);
     end
-    for (int q = 0; q < ARRAYS; q++) sw.doorbell(q);
-    sw.doorbell(wide_queue);
-
-    // Forward change once every array runs
-    sw.bus.poll(`RDS_REG_STATUS, 32'hF0, 32'hF0, 8000, met, value);
-    if (!met) record_error($sformatf("ACTIVE reads 0x%h, not every array started", value[7:4]));
-    first_return = return_labels.size();
-    timed_change({"4x64 to ", name}, code, forward_leaders, forward_jobs);
-    if (!filtered_forward)
-      ready_figures.push_back(return_labels.size() > first_return ? first_return : -1);
+    for (int a = 0; a < ARRAYS; a++) if (affected[a]) sw.doorbell(a);
 
     // Return while the wide job runs
     sw.bus.poll(`RDS_REG_STATUS, {24'd0, affected, 4'd0}, {24'd0, affected, 4'd0}, 6000, met,
