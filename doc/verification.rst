@@ -49,6 +49,15 @@ Levels
        than 2 plus a tenth while all four wait, or when, at full streaming
        load, the other requesters never hold 10 IDs beside 6 screening
        reads.
+   * - Prefilter
+     - ``prefilter_*``: one ``rds_prefilter`` against the model's walk
+       (``rds_dpi_screen``), with hand-derived directed cases, random DNA and
+       protein pairs at widths 64, 128 and 256, stalls of either stream,
+       verdict backpressure, aborts and resets in mid-walk, and the rate on
+       16,384 columns (dv/tb/prefilter/README.rst). The model checks every
+       bound against a unit-cost dynamic program confined to the band.
+       ``prefilter_landing_proof`` proves one landing step over a group of
+       four columns equal to the stop-by-stop walk at a cap of 4.
    * - Alignment core
      - ``core_random_64``, ``core_random_128``, ``core_random_256``,
        ``core_directed``, ``core_reset_mid``, ``core_random_init``: jobs
@@ -68,7 +77,10 @@ Levels
        the model field by field. The trap tests (``top_trap_desc``,
        ``top_trap_window``, ``top_read_error``, ``top_cpl_write_error``,
        ``top_squash_older_job``) also check the queue state, trap registers,
-       FETCH, CPL_PROD, the interrupt and the statistics.
+       FETCH, CPL_PROD, the interrupt and the statistics. The screening
+       tests (``top_screen_*``) compare SCREENED, FILTERED, INCOMPLETE and
+       BOUND with the model and measure the screening targets
+       (dv/tb/top/README.rst).
    * - Traceback units
      - ``tbstore_windows``, ``tbstore_meet``, ``tbstore_interlock`` and
        their reduced-depth forms: the store and allocation unit, every read
