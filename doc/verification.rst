@@ -1691,8 +1691,7 @@ Netlist                        Made by                          Proved against
                                                                 registers paired by name
 ``rds_tile``, PE kept          ``make pnr``, synthesis          the RTL, unit by unit
 ``rds_tile``, routed           ``make pnr``                     the netlist of the line above,
-                                                                registers paired by name, once
-                                                                a layout has finished
+                                                                registers paired by name
 ``rds_top``, tiles as boxes    ``make pnr``, synthesis          not proved
 ``rds_top``, routed            ``make pnr``                     the netlist of the line above,
                                                                 tiles as hard units, once a
@@ -1702,7 +1701,10 @@ Netlist                        Made by                          Proved against
 The synthesized netlist of the tile's layout (450,114 cells) was proved against the RTL in two
 jobs, ``rds_pe`` (6,346 cells) in 7 s and the rest of the tile with the PEs as black boxes (43,966
 cells) in 97 s, with the RTL's open values (reads past the end of the store's row arrays) as
-don't-care. The synthesized netlist of the block layout keeps no unit apart, and its job against
+don't-care. ``make equiv DESIGN=rds_tile NETLIST=...`` on the routed tile ran all three jobs in 48 s: ``rds_pe``
+in 4 s, the rest of the tile in 31 s, and the routed netlist (473,196 cells) against the
+synthesized one in 11 s, with 32,656 registers paired and 2 that the layout removed left unpaired.
+The synthesized netlist of the block layout keeps no unit apart, and its job against
 the RTL is not run (``LAYOUT_ONLY``).
 
 ``make equiv DESIGN=rds_chain_array NETLIST=...`` ran the chain on the
