@@ -10,6 +10,7 @@
 #include "rds_model.h"
 #include "rds_selftest_record.h"
 #include "rds_selftest_screen.h"
+#include "rds_seed.h"
 
 static long passed;
 static long failed;
@@ -21,36 +22,6 @@ static long other_moves;
 static long checked_cells;
 static long case_cells[RDS_CELL_CASES];
 static long case_zero[RDS_CELL_CASES];
-
-/* Named seeds */
-typedef struct {
-    uint64_t state;
-} rng;
-
-static void rng_seed(rng *r, const char *name)
-{
-    uint64_t hash = 1469598103934665603ULL;
-
-    for (; *name; name++) {
-        hash ^= (unsigned char)*name;
-        hash *= 1099511628211ULL;
-    }
-    r->state = hash;
-}
-
-static uint64_t rng_next(rng *r)
-{
-    uint64_t z = (r->state += 0x9E3779B97F4A7C15ULL);
-
-    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
-    z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
-    return z ^ (z >> 31);
-}
-
-static int rng_range(rng *r, int low, int high)
-{
-    return low + (int)(rng_next(r) % (uint64_t)(high - low + 1));
-}
 
 static void fail_job(const char *label, const char *what)
 {

@@ -6,6 +6,7 @@
 
 #include "rds_model.h"
 #include "rds_selftest_screen.h"
+#include "rds_seed.h"
 
 #define MAX_LEN 4096
 #define NO_BAD 0
@@ -14,35 +15,6 @@ static long screen_passed;
 static long screen_failed;
 static uint8_t long_symbols[MAX_LEN];
 static uint8_t short_symbols[MAX_LEN];
-
-typedef struct {
-    uint64_t state;
-} rng;
-
-static void rng_seed(rng *r, const char *name)
-{
-    uint64_t hash = 1469598103934665603ULL;
-
-    for (; *name; name++) {
-        hash ^= (unsigned char)*name;
-        hash *= 1099511628211ULL;
-    }
-    r->state = hash;
-}
-
-static uint64_t rng_next(rng *r)
-{
-    uint64_t z = (r->state += 0x9E3779B97F4A7C15ULL);
-
-    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
-    z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
-    return z ^ (z >> 31);
-}
-
-static int rng_range(rng *r, int low, int high)
-{
-    return low + (int)(rng_next(r) % (uint64_t)(high - low + 1));
-}
 
 static void report(const char *name, int ok, const char *detail)
 {
