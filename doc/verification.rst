@@ -810,6 +810,18 @@ cores, and could not have ended within 120 minutes on 2.
      - Wall-clock time
      - CPU time
      - Checks
+   * - 8 cores, commit "Describe screening among the README's features and
+       show the prefilter in the block diagram", while the 2-core run below
+       held cores 0 and 1
+     - 30 min 54 s
+     - 168 min
+     - 255 passed, 2 failed (mutants m055 and m056, before the first was
+       listed as a known survivor and the second proved equivalent)
+   * - 2 cores (``taskset -c 0,1``), the same commit, started beside the
+       8-core run
+     - NOT_YET
+     - NOT_YET
+     - NOT_YET
    * - 2 cores (``taskset -c 0,1``), release commit "Give the release
        run's proof and gate-level times in the Verification guide"
      - 51 min 10 s
@@ -827,8 +839,11 @@ cores, and could not have ended within 120 minutes on 2.
      - 135 min
      - 208 passed, 0 failed
 
-Every run was made on a clean clone with an empty ``HOME``. The release
-8-core run had the machine to itself. In it the Verilator build of the
+Every run was made on a clean clone with an empty ``HOME``. The two runs of
+the screening version ran at the same time on the shared machine, with
+cores 0 and 1 held for the 2-core run, so both figures are longer than a
+run alone would be. The CPU time of those runs is the user and system time
+that ``time`` gave around ``.ci/run``. The release 8-core run had the machine to itself. In it the Verilator build of the
 top-level testbench took 624 s, and that of the core testbench 313 s, each
 on 4 jobs beside the other workers. Its CPU time is that of ``/usr/bin/time``
 around ``.ci/run``, which misses the solvers that a proof tool leaves

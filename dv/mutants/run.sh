@@ -103,7 +103,7 @@ run_one() {
         echo "waived" > "$verdict_file"; echo "PASS  mutant-$id  (survived $test_name, waived without a proof)"
       elif [[ -f $known_survivors ]] && grep -q -E "^$id[[:space:]]" "$known_survivors"; then
         echo "known" > "$verdict_file"
-        echo "XFAIL mutant-$id  (survived $test_name, known issue: a test that catches it is not written yet)"
+        echo "XFAIL mutant-$id  (survived $test_name, known issue: no test catches it and no proof is made, see known_survivors.list)"
       else
         echo "survived" > "$verdict_file"; echo "FAIL  mutant-$id  (survived $test_name, $unit $class, $file:$target)"
       fi ;;
