@@ -819,9 +819,10 @@ cores, and could not have ended within 120 minutes on 2.
        listed as a known survivor and the second proved equivalent)
    * - 2 cores (``taskset -c 0,1``), the same commit, started beside the
        8-core run
-     - NOT_YET
-     - NOT_YET
-     - NOT_YET
+     - not finished: 69 checks passed and none failed after 57 minutes,
+       when the run was stopped
+     - not measured
+     - not finished
    * - 2 cores (``taskset -c 0,1``), release commit "Give the release
        run's proof and gate-level times in the Verification guide"
      - 51 min 10 s
@@ -843,7 +844,13 @@ Every run was made on a clean clone with an empty ``HOME``. The two runs of
 the screening version ran at the same time on the shared machine, with
 cores 0 and 1 held for the 2-core run, so both figures are longer than a
 run alone would be. The CPU time of those runs is the user and system time
-that ``time`` gave around ``.ci/run``. The release 8-core run had the machine to itself. In it the Verilator build of the
+that ``time`` gave around ``.ci/run``. The 2-core run of this version was
+stopped before its end, so its time is not known. The CPU time of the
+8-core run rose from 115 to 168 minutes with the screening tests, the
+prefilter and the tile (the latter figure taken beside the 2-core run), and
+at the 2-core run's earlier rate of about 0.44 minutes of wall
+clock per minute of CPU it would take about 75 minutes. That is an estimate,
+not a measurement. The release 8-core run had the machine to itself. In it the Verilator build of the
 top-level testbench took 624 s, and that of the core testbench 313 s, each
 on 4 jobs beside the other workers. Its CPU time is that of ``/usr/bin/time``
 around ``.ci/run``, which misses the solvers that a proof tool leaves
