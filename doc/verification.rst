@@ -819,7 +819,7 @@ cores, and could not have ended within 120 minutes on 2.
        listed as a known survivor and the second proved equivalent)
    * - 2 cores (``taskset -c 0,1``), the same commit, started beside the
        8-core run
-     - not finished: 69 checks passed and none failed after 57 minutes,
+     - not finished: 70 checks passed and none failed after 57 minutes,
        when the run was stopped
      - not measured
      - not finished
