@@ -85,28 +85,37 @@ netlist_modules() {
 # Prove one job: the design or one unit of it
 # The checker refuses inputs in its working folder and paths through links,
 # so each job runs in a real folder of its own with its inputs in in/.
-prove() {
+# Write a job's reference in a fresh folder, with the given units as boxes
+write_reference() {
   local job_top=$1
   shift
-  local boxes=("$@")
   local work
   work=$(realpath -m "$out_dir/$job_top")
   rm -rf "$work"
   mkdir -p "$work/in"
-
-  # Write the reference with the units below as boxes
   local ref_options=(--top "$job_top" -o "$work/in/ref.v" --findings "$work/in/findings.txt")
   local lib box
   for lib in "${macro_libs[@]}"; do
     ref_options+=(--lib "$lib")
   done
-  for box in "${boxes[@]}"; do
+  for box in "$@"; do
     ref_options+=(--blackbox "$box")
   done
   if ! gatesyn ref "${ref_options[@]}" -f "$file_list" > "$work/ref.log" 2>&1; then
     echo "FAIL  equiv-$job_top  (no reference, log $work/ref.log)"
     return 1
   fi
+}
+
+prove() {
+  local job_top=$1
+  shift
+  local boxes=("$@")
+  local work
+  work=$(realpath -m "$out_dir/$job_top")
+
+  # Write the reference with the units below as boxes
+  write_reference "$job_top" "${boxes[@]}" || return 1
 
   # Take the netlist side
   netlist_modules "$job_top" "${boxes[@]}" > "$work/in/net.v"
@@ -247,25 +256,6 @@ mkdir -p "$out_dir"
 : > "$out_dir/results.txt"
 overall=0
 
-# Write only the ports of the hard units when the RTL link is left out
-write_hard_ports() {
-  local work
-  work=$(realpath -m "$out_dir/$top")
-  rm -rf "$work"
-  mkdir -p "$work/in"
-  local ref_options=(--top "$top" -o "$work/in/ref.v" --findings "$work/in/findings.txt")
-  local lib box
-  for lib in "${macro_libs[@]}"; do
-    ref_options+=(--lib "$lib")
-  done
-  for box in "${hard_units[@]}"; do
-    ref_options+=(--blackbox "$box")
-  done
-  if ! gatesyn ref "${ref_options[@]}" -f "$file_list" > "$work/ref.log" 2>&1; then
-    echo "FAIL  equiv-$top  (no reference, log $work/ref.log)"
-    return 1
-  fi
-}
 
 # Prove the synthesized netlist against the RTL
 # Each unit boxes the other units, and the top boxes them all. Hard units are
@@ -283,7 +273,8 @@ if [[ -n $layout_only ]]; then
   echo "equiv: $rtl_netlist is not proved against the RTL here (LAYOUT_ONLY)"
   echo "$top - 0 0 not-run" >> "$out_dir/results.txt"
   if [[ ${#hard_units[@]} -gt 0 ]]; then
-    write_hard_ports || overall=1
+    # Write the reference alone, which gives the hard units' ports
+    write_reference "$top" "${hard_units[@]}" || overall=1
   fi
 elif [[ ${#soft_units[@]} -eq 0 ]]; then
   prove "$top" "${hard_units[@]}" || overall=1
