@@ -976,7 +976,8 @@ four beats to ``CPL_BASE + 64*(s mod 2^RING_SIZE.CPL)``.
    * -
      - 10
      - TB
-     - the job was a traceback job
+     - the descriptor's TB bit, in every record of the job, a trap record at
+       dispatch included, and 0 when the descriptor could not be read
    * -
      - 11
      - FILTERED
@@ -1199,8 +1200,8 @@ Completion
 
 After termination a traceback job walks back and its records are written.
 The completion record is issued once all record writes of the job have
-returned OKAY. CPL_PROD advances past it when its write returns OKAY, and its
-parameter set is released in that cycle.
+returned OKAY. CPL_PROD advances past it in the cycle after its write returns
+OKAY, and its parameter set is released in that cycle.
 
 Screening
 ~~~~~~~~~
@@ -1562,7 +1563,8 @@ Failed completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A completion record whose write returns an error cannot tell you anything,
-so the queue's trap registers do instead. At the error response:
+so the queue's trap registers do instead. In the cycle after the error
+response:
 
 - TRAP_INFO.CAUSE takes the record's cause, or AXI_WRITE when it had none,
   and RECORD_FAILED is set. TRAP_POS and TRAP_SCORE take the record's values.
@@ -1571,9 +1573,11 @@ so the queue's trap registers do instead. At the error response:
 - All younger jobs of the queue are squashed. FETCH.INDEX points at the
   failed job and FETCH.SEQ is rolled back to the failed slot.
 - CPL_PROD does not pass the failed slot.
+- The queue enters halting.
 
-The queue enters halting and becomes halted once its squashed jobs have
-released their sets.
+A STATUS read accepted in the cycle of the error response, or in the cycle
+after it, still shows the earlier state. The queue becomes halted once its
+squashed jobs have released their sets.
 
 If an older job traps, or its completion record fails, while the queue is
 halting for a younger job, the younger job is squashed with the rest and the
