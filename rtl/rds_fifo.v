@@ -39,46 +39,52 @@ module rds_fifo #(
 
   wire write;
   wire [COUNT_W-1:0] dropped;
+  wire [COUNT_W-1:0] dropped_behind;
 
   generate
     if (DROP != 0) begin : g_drop
       integer k;
-      reg [COUNT_W-1:0] run_count;
+      reg [COUNT_W-1:0] behind_count;
       reg run;
       reg [PTR_W-1:0] slot;
       reg [MARK_W-1:0] mark;
 
-      // Count the entries with a dropped mark from the head on
+      // Count the entries with a dropped mark behind the head
       // Marks are pushed one job after another, so the dropped entries form a
-      // run at the head.
+      // run. The run leaves with the head whether a drop or a pop takes it.
+      // The pop selects the count afterwards to keep it off this chain.
       always @(*) begin
-        run_count = COUNT_ZERO;
+        behind_count = COUNT_ZERO;
         run = 1'b1;
         slot = head_reg;
         mark = {MARK_W{1'b0}};
-        for (k = 0; k < DEPTH; k = k + 1) begin
+        for (k = 1; k < DEPTH; k = k + 1) begin
           slot = head_reg + k[PTR_W-1:0];
           mark = mem_reg[slot][MARK_W-1:0];
           run  = run && (k[COUNT_W-1:0] < count_reg) && drop_i[mark];
           if (run) begin
-            run_count = k[COUNT_W-1:0] + COUNT_ONE;
+            behind_count = k[COUNT_W-1:0];
           end
         end
       end
 
+      wire head_dropped = (count_reg != COUNT_ZERO) && drop_i[head_o[MARK_W-1:0]];
+
       // Turn away an entry pushed with a dropped mark
-      assign write   = push_i && !drop_i[push_data_i[MARK_W-1:0]];
-      assign dropped = run_count;
+      assign write = push_i && !drop_i[push_data_i[MARK_W-1:0]];
+      assign dropped = head_dropped ? behind_count + COUNT_ONE : COUNT_ZERO;
+      assign dropped_behind = behind_count;
     end else begin : g_plain
-      assign write   = push_i;
+      assign write = push_i;
       assign dropped = COUNT_ZERO;
+      assign dropped_behind = COUNT_ZERO;
 
       wire unused_drop = ^drop_i;
     end
   endgenerate
 
-  // A pop takes the head, which is never a dropped entry
-  wire [COUNT_W-1:0] leave = pop_i ? COUNT_ONE : dropped;
+  // A pop takes the head, which is never a dropped entry, and the dropped run behind it
+  wire [COUNT_W-1:0] leave = pop_i ? dropped_behind + COUNT_ONE : dropped;
   wire [COUNT_W-1:0] enter = write ? COUNT_ONE : COUNT_ZERO;
 
   // Pointers wrap with DEPTH a power of two

@@ -16,7 +16,8 @@ module rds_fifo_chk #(
     input logic [      COUNT_W-1:0] count_o,
     input logic [(1 << MARK_W)-1:0] drop_i,
     input logic [       MARK_W-1:0] head_mark,
-    input logic [      COUNT_W-1:0] dropped
+    input logic [      COUNT_W-1:0] dropped,
+    input logic [      COUNT_W-1:0] dropped_behind
 );
 
   // Pointers wrap at DEPTH
@@ -60,6 +61,11 @@ module rds_fifo_chk #(
       rst_n && $past(rst_n) && DROP != 0 && valid_o |-> !drop_seen_reg[head_mark])
   else $error("rds_fifo: entry with mark %0d left behind by a drop", head_mark);
 
+  // A pop that meets a drop behind the head takes the dropped run along
+  c_pop_meets_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && DROP != 0 && pop_i && dropped_behind != '0);
+
   a_dropped_range :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> dropped <= count_o)
   else $error("rds_fifo: %0d entries dropped of %0d", dropped, count_o);
@@ -73,14 +79,15 @@ bind rds_fifo rds_fifo_chk #(
     .PTR_W  (PTR_W),
     .COUNT_W(COUNT_W)
 ) u_rds_fifo_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push_i   (push_i),
-    .pop_i    (pop_i),
-    .valid_o  (valid_o),
-    .full_o   (full_o),
-    .count_o  (count_o),
-    .drop_i   (drop_i),
-    .head_mark(head_o[MARK_W-1:0]),
-    .dropped  (dropped)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .push_i        (push_i),
+    .pop_i         (pop_i),
+    .valid_o       (valid_o),
+    .full_o        (full_o),
+    .count_o       (count_o),
+    .drop_i        (drop_i),
+    .head_mark     (head_o[MARK_W-1:0]),
+    .dropped       (dropped),
+    .dropped_behind(dropped_behind)
 );
