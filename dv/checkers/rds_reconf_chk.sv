@@ -73,12 +73,23 @@ module rds_reconf_chk #(
       rst_n && pending_o && !switch_o |=> pending_o)
   else $error("rds_reconf: PENDING cleared without a switch");
 
-  // Drain bound: PENDING clears three cycles after the drain is seen twice
+  // Drain bound: PENDING clears within three cycles of the drain seen twice
+  // PENDING is only required to be seen clear once, because a new change can
+  // be accepted in the first cycle after the switch and set it again.
   a_drain_switch :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && pending_o && (busy & affected_o) == '0 ##1 (busy & affected_o) == '0 |->
-      ##2 !pending_o)
+      ##[0:2] !pending_o)
   else $error("rds_reconf: PENDING still set three cycles after the drain");
+
+  // Note a change accepted in the cycle after a switch
+  logic switch_before;
+  always_ff @(posedge clk) switch_before <= rst_n && switch_o;
+
+  c_change_after_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && switch_before && part_write_i && !pending_o && legal(part_code_i) &&
+      part_code_i != part_o);
 
   // Note the drain end that the controller acts on, every affected array
   // idle with no old job waiting for two cycles in a row. A pass that ends
