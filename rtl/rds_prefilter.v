@@ -432,10 +432,12 @@ module rds_prefilter (
   );
 
   // Outputs
+  // Handshakes are held off by the reset, because the state is cleared only at
+  // the end of its first cycle.
   assign start_ready_o = idle && rst_n;
-  assign long_ready_o = running && long_take;
+  assign long_ready_o = running && long_take && rst_n;
   assign want_o = running && !land_done;
-  assign verdict_valid_o = state_reg == STATE_VERDICT && !abort_i;
+  assign verdict_valid_o = state_reg == STATE_VERDICT && !abort_i && rst_n;
   assign verdict_filtered_o = filtered_reg;
   assign verdict_incomplete_o = incomplete_reg;
   assign verdict_bound_o = bound_reg;

@@ -195,7 +195,8 @@ module rds_prefilter_rows #(
     end
   end
 
-  assign s_ready_o = enable_i && !stream_done && queue_count_reg <= QUEUE_ROOM;
+  // Hold the stream off during the reset
+  assign s_ready_o = enable_i && !stream_done && queue_count_reg <= QUEUE_ROOM && rst_n;
   assign top_o = top_reg;
   genvar g;
   generate

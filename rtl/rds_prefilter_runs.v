@@ -270,7 +270,7 @@ module rds_prefilter_runs #(
     end
   end
 
-  assign runs_valid_o = runs_valid_reg;
+  assign runs_valid_o = runs_valid_reg && rst_n;
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_runs
