@@ -56,6 +56,8 @@ module tb_prefilter;
     int abort_after = NONE;
     bit abort_shown;
     int reset_after = NONE;
+    int reset_cycles = NONE;
+    bit reset_shown;
     bit measure;
     bit hand_known;
     int hand_filtered;
@@ -149,6 +151,7 @@ module tb_prefilter;
   int shown_pct = 0;
   int reset_pct = 0;
   int reset_left;
+  bit reset_offers;
   int max_errors = 5;
   int watchdog_cycles = 100000;
   int progress_every = 25;
@@ -186,6 +189,8 @@ module tb_prefilter;
   int aborted;
   int aborted_shown;
   int resets;
+  int resets_walking[1:3];
+  int resets_shown[1:3];
   int filtered_at_once;
   int filtered_early;
   int passed_complete;
@@ -365,6 +370,43 @@ module tb_prefilter;
     if (pick.chance(reset_pct)) job.reset_after = pick.range(1, 10 + job.long_len * job.width / 256);
     model_job(job);
     plan.push_back(job);
+  endfunction
+
+  // Long related DNA job that passes, so its walk covers every column
+  function automatic pf_job add_long(string name, int width);
+    symbol_array first = random_symbols(pick.range(1500, 3000), 0);
+    symbol_array other = related_copy(first, 0, 20, SCREEN_MAX);
+    pf_job job;
+    if (other.size() > first.size()) begin
+      job = new_job(name, other.size(), first.size(), width, 0, 65535);
+      job.cols = other;
+      job.rows = first;
+    end else begin
+      job = new_job(name, first.size(), other.size(), width, 0, 65535);
+      job.cols = first;
+      job.rows = other;
+    end
+    model_job(job);
+    plan.push_back(job);
+    return job;
+  endfunction
+
+  // Resets of 1 to 3 cycles in mid-walk and while a verdict waits, each
+  // followed by a job that must run as usual
+  function automatic void add_reset_short();
+    pf_job job;
+    for (int w = 64; w <= 256; w *= 2) begin
+      for (int length = 1; length <= 3; length++) begin
+        job = add_long($sformatf("reset_walking_w%0d_%0d", w, length), w);
+        job.reset_after = pick.range(10, job.long_len * w / 512);
+        job.reset_cycles = length;
+        void'(add_long($sformatf("after_reset_walking_w%0d_%0d", w, length), w));
+        job = add_long($sformatf("reset_shown_w%0d_%0d", w, length), w);
+        job.reset_shown = 1'b1;
+        job.reset_cycles = length;
+        void'(add_long($sformatf("after_reset_shown_w%0d_%0d", w, length), w));
+      end
+    end
   endfunction
 
   // Cases worked out by hand from the walk's rules, at width 64
@@ -708,19 +750,40 @@ module tb_prefilter;
       start_limit <= timing.below(65536);
     end
 
-    // Reset in mid-walk drops the job like an abort
-    if (job != null && started && job.reset_after != NONE && cycle - start_cycle >= job.reset_after) begin
+    // Reset in mid-walk, or while the verdict waits, drops the job like an abort
+    if (job != null && started &&
+        (job.reset_shown ? verdict_valid === 1'b1 && verdict_cycle < cycle :
+                           job.reset_after != NONE && cycle - start_cycle >= job.reset_after)) begin
       resets++;
-      active = null;
-      started = 1'b0;
-      reset_left = timing.range(1, 3);
+      reset_left = job.reset_cycles != NONE ? job.reset_cycles : timing.range(1, 3);
       rst_n <= 1'b0;
-      start_valid <= 1'b0;
-      long_valid <= 1'b0;
-      short_valid <= 1'b0;
-      verdict_ready <= 1'b0;
       verdict_waiting = 1'b0;
       last_progress = cycle;
+
+      // Offer every handshake through the reset, or none
+      if (reset_offers) begin
+        if (job.reset_shown) resets_shown[reset_left]++;
+        else if (want === 1'b1 && verdict_valid !== 1'b1) resets_walking[reset_left]++;
+        offer_stream(1'b1, long_fire, job);
+        offer_stream(1'b0, short_fire, job);
+        verdict_ready <= 1'b1;
+        if (next_job < plan.size()) begin
+          pf_job next = plan[next_job];
+          start_valid <= 1'b1;
+          start_band <= band_code(next.width);
+          start_alpha <= next.alphabet[0];
+          start_long_len <= next.long_len[COORD_W-1:0];
+          start_short_len <= next.short_len[COORD_W-1:0];
+          start_limit <= next.limit[LIMIT_W-1:0];
+        end
+      end else begin
+        start_valid <= 1'b0;
+        long_valid <= 1'b0;
+        short_valid <= 1'b0;
+        verdict_ready <= 1'b0;
+      end
+      active = null;
+      started = 1'b0;
       return;
     end
 
@@ -738,10 +801,11 @@ module tb_prefilter;
     end
 
     // Streams hold each transfer until taken
+    // An offer still held from a reset belongs to the dropped job, so a new job replaces it.
     if (job != null && started) begin
-      drive_stream(1'b1, long_fire, job);
-      drive_stream(1'b0, short_fire, job);
-      verdict_ready <= job.abort_shown ? 1'b0 : timing.below(100) < ready_pct;
+      drive_stream(1'b1, long_fire || start_fire, job);
+      drive_stream(1'b0, short_fire || start_fire, job);
+      verdict_ready <= job.abort_shown || job.reset_shown ? 1'b0 : timing.below(100) < ready_pct;
     end else begin
       long_valid <= 1'b0;
       short_valid <= 1'b0;
@@ -772,10 +836,32 @@ module tb_prefilter;
     end
   endtask
 
+  // Hold a transfer not yet taken, or offer the next one, past the end included
+  task automatic offer_stream(bit columns, bit fired, pf_job job);
+    bit valid_now = columns ? long_valid : short_valid;
+    int taken = columns ? long_taken : short_taken;
+    if (valid_now && !fired) return;
+    if (columns) begin
+      long_valid <= 1'b1;
+      long_sym <= lanes_of(job.cols, job.long_len, taken);
+      long_bad <= bad_of(job.col_bad, job.long_len, taken);
+    end else begin
+      short_valid <= 1'b1;
+      short_sym <= lanes_of(job.rows, job.short_len, taken);
+      short_bad <= bad_of(job.row_bad, job.short_len, taken);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) step();
     else if (reset_left > 0) begin
       cycle++;
+
+      // Nothing moves while the reset is asserted
+      if (start_valid && start_ready === 1'b1) fail(null, "start during reset", "none", "taken");
+      if (long_valid && long_ready === 1'b1) fail(null, "column transfer during reset", "none", "taken");
+      if (short_valid && short_ready === 1'b1) fail(null, "row transfer during reset", "none", "taken");
+      if (verdict_ready && verdict_valid === 1'b1) fail(null, "verdict during reset", "none", "taken");
       reset_left--;
       if (reset_left == 0) begin
         rst_n <= 1'b1;
@@ -821,6 +907,10 @@ module tb_prefilter;
         reset_pct = 40;
         for (int k = 0; k < job_count; k++) add_random(64 << (k % 3), 1'b0);
       end
+      "prefilter_reset_short": begin
+        reset_offers = 1'b1;
+        add_reset_short();
+      end
       "prefilter_directed": add_directed();
       "prefilter_rate": begin
         gap_pct = 0;
@@ -859,6 +949,13 @@ module tb_prefilter;
     if (test_name == "prefilter_abort") require(aborted >= job_count / 4, "aborts in mid-walk");
     if (test_name == "prefilter_abort_waiting") require(aborted_shown >= job_count / 6, "aborts of a waiting verdict");
     if (test_name == "prefilter_reset") require(resets >= job_count / 8, "resets in mid-walk");
+    if (test_name == "prefilter_reset_short")
+      for (int length = 1; length <= 3; length++) begin
+        $display("tb_prefilter: resets of %0d cycles: %0d in mid-walk, %0d with the verdict waiting",
+                 length, resets_walking[length], resets_shown[length]);
+        require(resets_walking[length] == 3, $sformatf("a reset of %0d cycles in mid-walk at every width", length));
+        require(resets_shown[length] == 3, $sformatf("a reset of %0d cycles with the verdict waiting at every width", length));
+      end
     if (test_name == "prefilter_directed") require(hand_checked == hand_total && hand_total > 0, "every hand-derived case");
     if (test_name == "prefilter_rate")
       for (int k = 0; k < 3; k++) require(rate_done[k], "rate measured at every width");
