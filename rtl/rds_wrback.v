@@ -377,6 +377,7 @@ module rds_wrback (
       .cpl_tb_trap_i (cpl_tb_trap_i),
       .cpl_base_i    (cpl_base_i),
       .cpl_size_i    (cpl_size_i),
+      .cpl_prod_i    (cpl_prod_i),
       .squash_i      (squash_i),
       .squash_seq_i  (squash_seq_i),
       .aw_valid_o    (cpl_aw_valid),

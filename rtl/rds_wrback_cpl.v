@@ -18,6 +18,7 @@ module rds_wrback_cpl (
     // Queue state from the queue manager
     input  wire [     `RDS_NUM_QUEUES*`RDS_QBASE_W-1:0] cpl_base_i,
     input  wire [`RDS_NUM_QUEUES*`RDS_QRING_LOG2_W-1:0] cpl_size_i,
+    input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] cpl_prod_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] squash_i,
     input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
     // Record burst, to the write channel arbiter
@@ -53,7 +54,6 @@ module rds_wrback_cpl (
 );
 
   localparam integer LEADERS = `RDS_NUM_ARRAYS;
-  localparam integer QUEUES = `RDS_NUM_QUEUES;
   localparam integer QW = `RDS_QUEUE_W;
   localparam integer IDX_W = `RDS_IDX_W;
   localparam integer BASE_W = `RDS_QBASE_W;
@@ -121,10 +121,9 @@ module rds_wrback_cpl (
   reg [LEADERS-1:0] seen_next;
   reg [LEADERS-1:0] no_wait_reg;
   reg [LEADERS-1:0] drop_reg;
+  reg [LEADERS-1:0] due_reg;
   reg rec_drop_reg;
   reg rec_drop_next;
-  reg [QUEUES-1:0] busy_reg;
-  reg [QUEUES-1:0] busy_next;
   reg [OUT_W-1:0] out_reg[0:(1<<SLOT_W)-1];
   reg [SLOT_W:0] out_head_reg;
   reg [SLOT_W:0] out_head_next;
@@ -175,9 +174,11 @@ module rds_wrback_cpl (
   reg [LEADERS-1:0] want;
   reg [LEADERS-1:0] no_wait;
   reg [LEADERS-1:0] drop;
+  reg [LEADERS-1:0] due;
   reg [QW-1:0] queue;
   reg [IDX_W-1:0] from_squash;
   reg [IDX_W-1:0] from_failed;
+  reg [IDX_W-1:0] from_done;
   reg squashed;
   integer a;
   integer k;
@@ -189,35 +190,53 @@ module rds_wrback_cpl (
   // The squash test is registered to keep it off the arbiter path. An offer
   // is taken only after it has been judged, and a squash never ends while a
   // job of its range is still offered, so the registered verdict holds.
+  // A plain record is due once CPL_PROD has reached it, or when the record
+  // before it returns OKAY now, which moves CPL_PROD to it in the next cycle.
+  // A due verdict cannot go stale. CPL_PROD moves only past a record that has
+  // returned OKAY, and the offered one is not written yet. Skip, resume and a
+  // squash-back leave CPL_PROD alone and a failed record holds it. A queue
+  // reset needs an idle or halted queue, which offers no plain record. When
+  // the queue ignores the OKAY as squashed, the same squash covers the younger
+  // offer, so that offer is dropped, not written.
   always @* begin
     no_wait     = {LEADERS{1'b0}};
     drop        = {LEADERS{1'b0}};
+    due         = {LEADERS{1'b0}};
     queue       = {QW{1'b0}};
     from_squash = {IDX_W{1'b0}};
     from_failed = {IDX_W{1'b0}};
+    from_done   = {IDX_W{1'b0}};
     squashed    = 1'b0;
     for (a = 0; a < LEADERS; a = a + 1) begin
       queue = cand_queue[a*QW+:QW];
       from_squash = cand_seq[a*IDX_W+:IDX_W] - squash_seq_i[queue*IDX_W+:IDX_W];
       from_failed = cand_seq[a*IDX_W+:IDX_W] - done_reg[OUT_SEQ+:IDX_W];
+      from_done = from_failed - 1'b1;
 
       // A failed record being reported squashes its queue from this cycle on
       squashed = (squash_i[queue] && !from_squash[IDX_W-1]) ||
           (done_valid_reg && done_err_reg && (done_queue == queue) && !from_failed[IDX_W-1]);
       drop[a] = squashed;
       no_wait[a] = !squashed && cand_trap[a];
+
+      // Wait for the queue's turn
+      due[a] = (cand_seq[a*IDX_W+:IDX_W] == cpl_prod_i[queue*IDX_W+:IDX_W]) ||
+          (done_valid_reg && done_write_reg && !done_err_reg && !done_trap &&
+           (done_queue == queue) && (from_done == {IDX_W{1'b0}}));
     end
   end
 
   // Squashed jobs leave through the done port, which a write response may hold
+  // A plain record waiting for its turn holds its leader's port. Each older
+  // record of its queue started earlier, and a port passes records in start
+  // order, so none of them waits behind it.
   always @* begin
     want = {LEADERS{1'b0}};
     for (a = 0; a < LEADERS; a = a + 1) begin
       if (drop_reg[a]) begin
         want[a] = cpl_valid_i[a] && seen_reg[a] && !resp_valid_i;
       end else begin
-        want[a] = cpl_valid_i[a] && seen_reg[a] && out_room &&
-            (no_wait_reg[a] || !busy_reg[cand_queue[a*QW+:QW]]);
+        want[a] = cpl_valid_i[a] && seen_reg[a] && out_room && (no_wait_reg[a] || due_reg[a]);
       end
     end
   end
@@ -383,7 +402,6 @@ module rds_wrback_cpl (
     carry_next      = carry_reg;
     slot_next       = slot_reg;
     seen_next       = cpl_valid_i;
-    busy_next       = busy_reg;
     out_head_next   = out_head_reg;
     out_tail_next   = out_tail_reg;
     done_valid_next = 1'b0;
@@ -412,9 +430,6 @@ module rds_wrback_cpl (
         leader_next   = chosen;
         path_next     = PATH_SLOT;
         rec_drop_next = drop[chosen];
-        if (!take_trap) begin
-          busy_next[take_queue] = 1'b1;
-        end
       end
     end
 
@@ -451,9 +466,6 @@ module rds_wrback_cpl (
       done_next       = out_entry;
       rel_valid_next  = ctx_reg[`RDS_CTX_HELD];
       rel_set_next    = ctx_reg[`RDS_CTX_SET];
-      if (!rec_trap) begin
-        busy_next[rec_queue] = 1'b0;
-      end
     end
 
     // Hand the burst to the arbiter, then stream its beats in their turn
@@ -479,11 +491,6 @@ module rds_wrback_cpl (
       rel_set_next = out_head[OUT_SET+:`RDS_SET_W];
       out_head_next = out_head_reg + 1'b1;
     end
-
-    // Free the queue for its next record once the done is out
-    if (done_valid_reg && done_write_reg && !done_trap) begin
-      busy_next[done_queue] = 1'b0;
-    end
   end
 
   always @(posedge clk) begin
@@ -491,7 +498,6 @@ module rds_wrback_cpl (
       path_reg       <= PATH_IDLE;
       turn_reg       <= 2'd0;
       beat_reg       <= 2'd0;
-      busy_reg       <= {QUEUES{1'b0}};
       out_head_reg   <= {(SLOT_W + 1) {1'b0}};
       out_tail_reg   <= {(SLOT_W + 1) {1'b0}};
       done_valid_reg <= 1'b0;
@@ -503,12 +509,12 @@ module rds_wrback_cpl (
       seen_reg       <= {LEADERS{1'b0}};
       no_wait_reg    <= {LEADERS{1'b0}};
       drop_reg       <= {LEADERS{1'b0}};
+      due_reg        <= {LEADERS{1'b0}};
       rec_drop_reg   <= 1'b0;
     end else begin
       path_reg       <= path_next;
       turn_reg       <= turn_next;
       beat_reg       <= beat_next;
-      busy_reg       <= busy_next;
       out_head_reg   <= out_head_next;
       out_tail_reg   <= out_tail_next;
       done_valid_reg <= done_valid_next;
@@ -520,6 +526,7 @@ module rds_wrback_cpl (
       seen_reg       <= seen_next;
       no_wait_reg    <= no_wait;
       drop_reg       <= drop;
+      due_reg        <= due;
       rec_drop_reg   <= rec_drop_next;
     end
   end

@@ -325,6 +325,12 @@ module rds_qmgr_queue_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> flight_reg <= 5'd16)
   else $error("rds_qmgr: %0d jobs in flight on one queue", flight_reg);
 
+  // A plain record returns OKAY only in its turn, so the queue never drops one
+  a_done_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && done_ok && !done_trap_i |-> done_seq_i == cpl_prod_reg)
+  else $error("rds_qmgr: record %0d returned OKAY with CPL_PROD at %0d", done_seq_i, cpl_prod_reg);
+
   a_early_single :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && done_ok && done_trap_i && done_seq_i != cpl_prod_reg |-> !early_valid_reg ||

@@ -49,11 +49,13 @@ module rds_wrback_chk (
     input logic [                                    3:0] issue_resp_reg,
     input logic [                                    3:0] cpl_out_head_reg,
     input logic [                                    3:0] cpl_out_tail_reg,
-    input logic [                    `RDS_NUM_QUEUES-1:0] cpl_busy_reg,
+    input logic [                                    2:0] aw_src_reg,
     input logic                                          done_err_o,
     input logic [                         `RDS_IDX_W-1:0] done_seq_o,
     input logic                                          cpl_take,
     input logic                                          cpl_take_drop,
+    input logic                                          cpl_take_trap,
+    input logic                                          cpl_rec_trap,
     input logic                                          cpl_path_drop,
     input logic [                                    1:0] cpl_chosen,
     input logic [                         `RDS_CTX_W-1:0] cpl_ctx_reg,
@@ -63,6 +65,7 @@ module rds_wrback_chk (
 );
 
   localparam int ENGINES = `RDS_NUM_ARRAYS;
+  localparam int QUEUES = `RDS_NUM_QUEUES;
   localparam int QW = `RDS_QUEUE_W;
   localparam int IDX_W = `RDS_IDX_W;
   localparam int CTX_W = `RDS_CTX_W;
@@ -283,16 +286,6 @@ module rds_wrback_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(cpl_ready_o))
   else $error("rds_wrback: several completions taken in one cycle");
 
-  // One plain completion record per queue on the bus at a time
-  // Only the response of a completion record reports one. A squashed job can
-  // leave through the done port in the cycle after a record burst's response,
-  // and no record of its queue need be outstanding then.
-  a_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && $past(rst_n) && done_valid_o && !done_trap_o && $past(b_take && b_src == SRC_CPL) |->
-      cpl_busy_reg[done_queue_o])
-  else $error("rds_wrback: record of queue %0d returned while none was outstanding", done_queue_o);
-
   // Cells of at most one written completion a cycle
   a_cells_one :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(cells_valid_o))
@@ -481,6 +474,70 @@ module rds_wrback_chk (
   else $error("rds_wrback: completion record of queue %0d sequence %0d dropped with no squash",
               pending_queue, pending_seq);
 
+  // Plain completion records in turn
+  // A plain record is taken and put on the bus only as the next of its queue
+  // to become visible, so one per queue is in the writer at a time.
+  logic [QUEUES-1:0] plain_busy;
+  logic record_resp_past;
+  logic aw_record_trap;
+  logic [QW-1:0] aw_record_queue;
+  logic [IDX_W-1:0] aw_record_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plain_busy <= '0;
+      record_resp_past <= 1'b0;
+    end else begin
+      record_resp_past <= b_take && b_src == SRC_CPL;
+      if (done_valid_o && !done_trap_o && record_resp_past) begin
+        plain_busy[done_queue_o] <= 1'b0;
+      end
+      if (cpl_path_drop && !cpl_rec_trap) begin
+        plain_busy[pending_queue] <= 1'b0;
+      end
+      if (record_write && !cpl_take_trap) begin
+        plain_busy[record_queue] <= 1'b1;
+      end
+    end
+    if (cpl_aw_take) begin
+      aw_record_trap <= cpl_rec_trap;
+      aw_record_queue <= ctx_queue(cpl_ctx_reg);
+      aw_record_seq <= ctx_seq(cpl_ctx_reg);
+    end
+  end
+
+  wire aw_record = m_axi_awvalid && m_axi_awready && aw_src_reg == SRC_CPL;
+
+  a_record_take_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && record_write && !cpl_take_trap |-> cpl_prod_i[record_queue*IDX_W+:IDX_W] == record_seq)
+  else $error("rds_wrback: completion record of queue %0d sequence %0d taken with CPL_PROD %0d",
+              record_queue, record_seq, cpl_prod_i[record_queue*IDX_W+:IDX_W]);
+
+  a_record_aw_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && aw_record && !aw_record_trap |->
+      cpl_prod_i[aw_record_queue*IDX_W+:IDX_W] == aw_record_seq)
+  else $error("rds_wrback: completion record of queue %0d sequence %0d written with CPL_PROD %0d",
+              aw_record_queue, aw_record_seq, cpl_prod_i[aw_record_queue*IDX_W+:IDX_W]);
+
+  a_record_one_per_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && record_write && !cpl_take_trap |-> !plain_busy[record_queue])
+  else $error("rds_wrback: second plain completion record of queue %0d taken", record_queue);
+
+  // Only the response of a completion record reports one. A squashed job can
+  // leave through the done port in the cycle after a record burst's response,
+  // and no record of its queue need be outstanding then.
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && $past(rst_n) && done_valid_o && !done_trap_o && record_resp_past |->
+      plain_busy[done_queue_o])
+  else $error("rds_wrback: record of queue %0d returned while none was outstanding", done_queue_o);
+
+  c_record_aw_in_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && aw_record && !aw_record_trap);
+
   a_record_drop_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && cpl_path_drop |=> done_valid_o && !done_err_o &&
@@ -594,11 +651,13 @@ bind rds_wrback rds_wrback_chk u_rds_wrback_chk (
     .issue_resp_reg  (issue_resp_reg),
     .cpl_out_head_reg(u_cpl.out_head_reg),
     .cpl_out_tail_reg(u_cpl.out_tail_reg),
-    .cpl_busy_reg    (u_cpl.busy_reg),
+    .aw_src_reg      (aw_src_reg),
     .done_err_o      (done_err_o),
     .done_seq_o      (done_seq_o),
     .cpl_take        (u_cpl.take),
     .cpl_take_drop   (u_cpl.take_drop),
+    .cpl_take_trap   (u_cpl.take_trap),
+    .cpl_rec_trap    (u_cpl.rec_trap),
     .cpl_path_drop   (u_cpl.path_drop),
     .cpl_chosen      (u_cpl.chosen),
     .cpl_ctx_reg     (u_cpl.ctx_reg),
