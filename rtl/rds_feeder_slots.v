@@ -274,6 +274,12 @@ module rds_feeder_slots #(
 
   wire [`RDS_JOB_W-1:0] start_job = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
 
+  // Give the slot of a job that leaves unstarted to the next dispatch
+  // The other slot may hold a running job for a whole forward pass. Hand over
+  // only while it does, because a free other slot may already have a dispatch
+  // on its way, which would then land in the slot being freed.
+  wire hand_over = alloc_reg != start_reg && busy_reg[alloc_reg] && !load_i;
+
   // Work signals
   reg job_take;
   reg skip;
@@ -390,7 +396,7 @@ module rds_feeder_slots #(
         unreported_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
         unreported_band_next = start_job[`RDS_JOB_BAND];
       end
-      if (alloc_reg != start_reg && !load_i) begin
+      if (hand_over) begin
         start_next = start_reg;
         alloc_next = start_reg;
       end
@@ -402,9 +408,7 @@ module rds_feeder_slots #(
       drop_valid_next = 1'b1;
       drop_ctx_next = ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W];
 
-      // Give the slot of the youngest job to the next dispatch
-      // The other slot may hold a running job for a whole forward pass.
-      if (alloc_reg != start_reg && !load_i) begin
+      if (hand_over) begin
         start_next = start_reg;
         alloc_next = start_reg;
       end

@@ -170,6 +170,23 @@ module rds_feeder_slots_chk (
   c_report_late :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && report);
 
+  // A load lands in a free slot, which keeps it
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && load_i |-> !busy_reg[load_slot_o])
+  else $error("rds_feeder_slots: job loaded into busy slot %0d", load_slot_o);
+
+  a_load_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && load_i |=> busy_reg[$past(load_slot_o)] && !started_reg[$past(load_slot_o)])
+  else $error("rds_feeder_slots: loaded job lost from its slot");
+
+  // The start slot is empty only while the other slot holds no job to start
+  a_start_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !busy_reg[start_reg] |-> !busy_reg[!start_reg] || started_reg[!start_reg])
+  else $error("rds_feeder_slots: start slot %0d empty behind a job waiting to start", start_reg);
+
   c_full_wait :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && filt_waits && !list_room);
 
