@@ -113,16 +113,16 @@ module rds_feeder #(
   localparam IDS = 32;
   localparam ID_W = 5;
 
-  // Group band width of this leader
+  // Band width of the group that contains this array
   function [1:0] band_of;
     input [`RDS_PART_W-1:0] part;
     begin
       band_of = `RDS_BAND_64;
-      if (ARRAY == 0 && part[`RDS_PART_JOINALL]) begin
+      if (part[`RDS_PART_JOINALL]) begin
         band_of = `RDS_BAND_256;
-      end else if (ARRAY == 0 && part[`RDS_PART_JOIN01]) begin
+      end else if (ARRAY < 2 && part[`RDS_PART_JOIN01]) begin
         band_of = `RDS_BAND_128;
-      end else if (ARRAY == 2 && part[`RDS_PART_JOIN23]) begin
+      end else if (ARRAY >= 2 && part[`RDS_PART_JOIN23]) begin
         band_of = `RDS_BAND_128;
       end
     end
