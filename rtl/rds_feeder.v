@@ -161,6 +161,9 @@ module rds_feeder #(
   wire [`RDS_LIMIT_W-1:0] load_limit;
   wire load_query_long;
   wire load_at_once;
+  wire check_fit;
+  wire [1:0] check_band;
+  wire slots_waiting;
 
   // Slots to streams and residue queues
   wire [1:0] cut;
@@ -277,7 +280,9 @@ module rds_feeder #(
       .load_screen_o     (load_screen),
       .load_limit_o      (load_limit),
       .load_query_long_o (load_query_long),
-      .load_at_once_o    (load_at_once)
+      .load_at_once_o    (load_at_once),
+      .check_fit_o       (check_fit),
+      .check_band_o      (check_band)
   );
 
   rds_feeder_slots #(
@@ -345,8 +350,16 @@ module rds_feeder #(
       .commit_last_ok_o(commit_last_ok_o),
       .commit_last_d_o (commit_last_d_o),
       .commit_score_o  (commit_score_o),
-      .waiting_o       (waiting_o)
+      .waiting_o       (slots_waiting)
   );
+
+  // Count a job in the check that was judged for the partition in force
+  // The check judges its band again once the pick band moves, so no job is
+  // validated for the old partition after the cycle of an accepted write. A
+  // job validated by then is counted here or in its slot in every cycle until
+  // it leaves, so the controller's two quiet cycles need cover no dispatch.
+  wire check_waits = lead && check_fit && (check_band == group_band) && (check_band != pick_band);
+  assign waiting_o = slots_waiting || check_waits;
 
   rds_feeder_screen #(
       .BEAT_ADDR_W(BEAT_ADDR_W),

@@ -64,7 +64,11 @@ module rds_feeder_dispatch #(
     output wire                    load_screen_o,
     output wire [`RDS_LIMIT_W-1:0] load_limit_o,
     output wire                    load_query_long_o,
-    output wire                    load_at_once_o
+    output wire                    load_at_once_o,
+
+    // Job in the check that fits the band it was judged for
+    output wire       check_fit_o,
+    output wire [1:0] check_band_o
 );
 
   localparam SPAN_W = 17;
@@ -168,11 +172,17 @@ module rds_feeder_dispatch #(
   wire read_bad = pick_ctx_reg[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE;
 
   // Checks are taken a cycle before the dispatch to keep the acquire path short
+  // The band is judged again when the pick band has moved since, so that the
+  // dispatch validates against the partition of its own cycle.
   reg desc_bad_reg;
   reg desc_bad_next;
   reg band_other_reg;
   reg band_other_next;
-  wire acquire = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg;
+  reg [1:0] judged_band_reg;
+  reg [1:0] judged_band_next;
+  wire band_moved = pick_band_i != judged_band_reg;
+  wire acquire = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg &&
+      !band_moved;
 
   // Work signals
   reg [SPAN_W-1:0] q_span;
@@ -201,6 +211,7 @@ module rds_feeder_dispatch #(
     t_beats_next = t_beats_reg;
     desc_bad_next = desc_bad_reg;
     band_other_next = band_other_reg;
+    judged_band_next = judged_band_reg;
     disp_valid_next = 1'b0;
     disp_status_next = disp_status_reg;
     disp_cause_next = disp_cause_reg;
@@ -289,6 +300,7 @@ module rds_feeder_dispatch #(
         query_long_next = query_long;
         at_once_next = len_diff > {1'b0, d_limit};
         band_other_next = d_band != pick_band_i;
+        judged_band_next = pick_band_i;
         q_beats_next = (q_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : q_beat_span[BEATS_W-1:0] + 11'd1;
         t_beats_next = (t_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : t_beat_span[BEATS_W-1:0] + 11'd1;
         disp_state_next = DISP_CHECK;
@@ -303,6 +315,8 @@ module rds_feeder_dispatch #(
           trap_ctx_next = new_ctx;
           trap_ctx_next[`RDS_CTX_CAUSE] = disp_cause_next;
           disp_state_next = DISP_IDLE;
+        end else if (band_moved) begin
+          disp_state_next = DISP_SPAN;
         end else if (band_other_reg) begin
           disp_valid_next  = 1'b1;
           disp_status_next = `RDS_DISP_PARKED;
@@ -335,6 +349,7 @@ module rds_feeder_dispatch #(
       disp_state_reg <= DISP_IDLE;
       desc_bad_reg <= 1'b0;
       band_other_reg <= 1'b0;
+      judged_band_reg <= `RDS_BAND_64;
       disp_valid_reg <= 1'b0;
       disp_status_reg <= `RDS_DISP_DISPATCHED;
       disp_cause_reg <= `RDS_CAUSE_NONE;
@@ -344,6 +359,7 @@ module rds_feeder_dispatch #(
       disp_state_reg <= disp_state_next;
       desc_bad_reg <= desc_bad_next;
       band_other_reg <= band_other_next;
+      judged_band_reg <= judged_band_next;
       disp_valid_reg <= disp_valid_next;
       disp_status_reg <= disp_status_next;
       disp_cause_reg <= disp_cause_next;
@@ -419,6 +435,8 @@ module rds_feeder_dispatch #(
   assign load_limit_o = d_limit;
   assign load_query_long_o = query_long_reg;
   assign load_at_once_o = at_once_reg;
+  assign check_fit_o = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg;
+  assign check_band_o = judged_band_reg;
 
   // Reserved descriptor bytes are not needed
   wire unused_desc = ^{desc_reg[15:11], desc_reg[383:368], desc_reg[511:480]};
