@@ -125,6 +125,8 @@ module rds_feeder_dispatch #(
   // Column axis of a screened job, and whether its length difference alone filters it
   reg query_long_reg;
   reg query_long_next;
+  reg [`RDS_COORD_W:0] len_diff_reg;
+  reg [`RDS_COORD_W:0] len_diff_next;
   reg at_once_reg;
   reg at_once_next;
 
@@ -170,6 +172,9 @@ module rds_feeder_dispatch #(
   wire [`RDS_COORD_W:0] len_diff = query_long ? {1'b0, d_qlen} - {1'b0, d_tlen} :
       {1'b0, d_tlen} - {1'b0, d_qlen};
   wire read_bad = pick_ctx_reg[`RDS_CTX_CAUSE] != `RDS_CAUSE_NONE;
+
+  // A screened job filtered at once reads neither sequence
+  wire read_none = d_screen && at_once_reg;
 
   // Checks are taken a cycle before the dispatch to keep the acquire path short
   // The band is judged again when the pick band has moved since, so that the
@@ -217,6 +222,7 @@ module rds_feeder_dispatch #(
     disp_cause_next = disp_cause_reg;
     disp_band_next = disp_band_reg;
     query_long_next = query_long_reg;
+    len_diff_next = len_diff_reg;
     at_once_next = at_once_reg;
     trap_valid_next = trap_valid_reg && !trap_take_i;
     trap_ctx_next = trap_ctx_reg;
@@ -267,6 +273,8 @@ module rds_feeder_dispatch #(
         t_diff_next = {1'b0, d_twin} - {1'b0, d_tstart};
         q_off_next = d_alpha ? d_qstart : {2'd0, d_qstart[31:2]};
         t_off_next = d_alpha ? d_tstart : {2'd0, d_tstart[31:2]};
+        query_long_next = query_long;
+        len_diff_next = len_diff;
         disp_state_next = DISP_CLIP;
       end
       DISP_CLIP: begin
@@ -284,6 +292,7 @@ module rds_feeder_dispatch #(
         end else if (t_diff_reg[31:16] == 16'd0 && t_diff_reg[15:0] < d_tlen) begin
           t_inwin_next = t_diff_reg[15:0];
         end
+        at_once_next = len_diff_reg > {1'b0, d_limit};
         disp_state_next = DISP_SPAN;
       end
       DISP_SPAN: begin
@@ -297,12 +306,18 @@ module rds_feeder_dispatch #(
         t_beat_span = ({13'd0, t_first_reg[3:0]} + t_span) >> 4;
         desc_bad_next = rule_mode || rule_band || rule_zdrop || rule_len || rule_rsize || rule_rbase ||
             rule_screen;
-        query_long_next = query_long;
-        at_once_next = len_diff > {1'b0, d_limit};
         band_other_next = d_band != pick_band_i;
         judged_band_next = pick_band_i;
-        q_beats_next = (q_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : q_beat_span[BEATS_W-1:0] + 11'd1;
-        t_beats_next = (t_inwin_reg == 16'd0) ? {BEATS_W{1'b0}} : t_beat_span[BEATS_W-1:0] + 11'd1;
+        q_beats_next = (q_inwin_reg == 16'd0 || read_none) ? {BEATS_W{1'b0}} :
+            q_beat_span[BEATS_W-1:0] + 11'd1;
+        t_beats_next = (t_inwin_reg == 16'd0 || read_none) ? {BEATS_W{1'b0}} :
+            t_beat_span[BEATS_W-1:0] + 11'd1;
+
+        // Give the streams an empty window for a job filtered at once
+        if (read_none) begin
+          q_inwin_next = {`RDS_COORD_W{1'b0}};
+          t_inwin_next = {`RDS_COORD_W{1'b0}};
+        end
         disp_state_next = DISP_CHECK;
       end
       DISP_CHECK: begin
@@ -386,6 +401,7 @@ module rds_feeder_dispatch #(
     t_beats_reg <= t_beats_next;
     trap_ctx_reg <= trap_ctx_next;
     query_long_reg <= query_long_next;
+    len_diff_reg <= len_diff_next;
     at_once_reg <= at_once_next;
   end
 

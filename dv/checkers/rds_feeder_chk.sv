@@ -36,7 +36,12 @@ module rds_feeder_chk (
     input logic                         cmp_ready_i,
     input logic [       `RDS_RES_W-1:0] cmp_res_o,
     input logic [       `RDS_CTX_W-1:0] cmp_ctx_o,
-    input logic [                  1:0] group_band
+    input logic [                  1:0] group_band,
+    input logic                         load,
+    input logic                         load_screen,
+    input logic                         load_at_once,
+    input logic [                 10:0] q_load_beats,
+    input logic [                 10:0] t_load_beats
 );
 
   localparam int DISPATCH_CYCLES = 64;
@@ -174,6 +179,13 @@ module rds_feeder_chk (
       rst_n && flush_i |-> !(q_valid_o && q_ready_i) && !(t_valid_o && t_ready_i))
   else $error("rds_feeder: residue taken in the cycle of a flush");
 
+  // A screened job filtered at once reads neither sequence
+  a_at_once_no_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && load && load_screen && load_at_once |-> q_load_beats == '0 && t_load_beats == '0)
+  else $error("rds_feeder: job filtered at once loaded with %0d query and %0d target beats",
+              q_load_beats, t_load_beats);
+
   // A pick is answered soon, unless it waits for a busy set
   a_disp_time :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,7 +228,12 @@ bind rds_feeder rds_feeder_chk u_rds_feeder_chk (
     .cmp_ready_i   (cmp_ready_i),
     .cmp_res_o     (cmp_res_o),
     .cmp_ctx_o     (cmp_ctx_o),
-    .group_band    (group_band)
+    .group_band    (group_band),
+    .load          (load),
+    .load_screen   (load_screen),
+    .load_at_once  (load_at_once),
+    .q_load_beats  (q_load_beats),
+    .t_load_beats  (t_load_beats)
 );
 
 // Screening and verdict list checkers
