@@ -148,8 +148,8 @@ module rds_feeder_slots #(
   // Filtered job in the list whose start is reported once it fits the group
   // A job validated for a pending partition leaves its slot at once, so the
   // group can pick during the drain, but its queue hears of its start only
-  // after the switch, or as its record leaves, and no job starts before that
-  // report.
+  // after the switch. Its record stays in the list until then, and no job
+  // starts before that report.
   reg unreported_reg;
   reg unreported_next;
   reg [`RDS_CTX_W-1:0] unreported_ctx_reg;
@@ -223,15 +223,13 @@ module rds_feeder_slots #(
 
   // Verdict list and the order of completions
   wire list_room;
-  wire list_empty;
+  wire list_reported;
   wire core_turn;
   wire list_head_valid;
   wire [`RDS_CTX_W-1:0] list_head_ctx;
   wire [BOUND_W-1:0] list_head_bound;
   wire list_drop_valid;
   wire [`RDS_CTX_W-1:0] list_drop_ctx;
-  wire list_head_unreported = (list_head_ctx[`RDS_CTX_QUEUE] == unreported_ctx_reg[`RDS_CTX_QUEUE]) &&
-      (list_head_ctx[`RDS_CTX_SEQ] == unreported_ctx_reg[`RDS_CTX_SEQ]);
 
   // Withdraw an offered job in the cycle its squash verdict shows
   // The verdict is a cycle old, so the offer falls on registers alone and
@@ -273,6 +271,7 @@ module rds_feeder_slots #(
   endgenerate
 
   wire [`RDS_JOB_W-1:0] start_job = job_reg[start_reg*`RDS_JOB_W+:`RDS_JOB_W];
+  wire unreported_fits = lead_i && (unreported_band_reg == group_band_i);
 
   // Give the slot of a job that leaves unstarted to the next dispatch
   // The other slot may hold a running job for a whole forward pass. Hand over
@@ -479,12 +478,11 @@ module rds_feeder_slots #(
       end
     end
 
-    // Report the start of a listed job once it fits or its record leaves, or
-    // drop the report with the job
+    // Report the start of a listed job once it fits, or drop the report with
+    // the job
     if (unreported_reg && unreported_squash_reg) begin
       unreported_next = 1'b0;
-    end else if (unreported_reg && ((lead_i && part_steady && (unreported_band_reg == group_band_i)) ||
-                                    (list_take && list_head_unreported))) begin
+    end else if (unreported_reg && unreported_fits && part_steady) begin
       report = 1'b1;
       unreported_next = 1'b0;
       start_ctx_next = unreported_ctx_reg;
@@ -629,8 +627,10 @@ module rds_feeder_slots #(
       .push_i      (enlist),
       .push_ctx_i  (ctx_reg[start_reg*`RDS_CTX_W+:`RDS_CTX_W]),
       .push_bound_i(bound_i[start_reg*BOUND_W+:BOUND_W]),
+      .push_unreported_i(!enlist_fits),
+      .report_i    (report),
       .room_o      (list_room),
-      .empty_o     (list_empty),
+      .reported_o  (list_reported),
       .core_turn_o (core_turn),
       .core_done_i (res_take),
       .head_valid_o(list_head_valid),
@@ -692,8 +692,11 @@ module rds_feeder_slots #(
   // Jobs that the partition in force still has to run before it may change
   wire [SLOTS-1:0] slot_fits = {slot_band[1] == group_band_i, slot_band[0] == group_band_i};
   // A screened job counts once it may start, a filtered one until it is in the
-  // list, and the list until it is empty
+  // list, and a listed one until it leaves. A listed job whose start is not
+  // reported counts only once it fits, because it was validated for the
+  // pending partition and waits for the switch.
   wire [SLOTS-1:0] slot_waits = busy_reg & ~started_reg & ((~cut_reg & ~hold_i) | filt_live) & slot_fits;
-  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || !list_empty;
+  assign waiting_o = (lead_i && (slot_waits != {SLOTS{1'b0}})) || list_reported ||
+      (unreported_reg && unreported_fits);
 
 endmodule

@@ -18,8 +18,10 @@ module rds_feeder_verdicts #(
     input  wire                           push_i,
     input  wire [         `RDS_CTX_W-1:0] push_ctx_i,
     input  wire [`RDS_SCREEN_BOUND_W-1:0] push_bound_i,
+    input  wire                           push_unreported_i,
+    input  wire                           report_i,
     output wire                           room_o,
-    output wire                           empty_o,
+    output wire                           reported_o,
 
     // Oldest completion: a core result, or the filtered job at the head
     output wire                           core_turn_o,
@@ -50,6 +52,12 @@ module rds_feeder_verdicts #(
   reg [ENTRIES-1:0] squash_reg;
   reg [`RDS_CTX_W-1:0] ctx_reg[0:ENTRIES-1];
   reg [`RDS_SCREEN_BOUND_W-1:0] bound_reg[0:ENTRIES-1];
+
+  // Entries whose start is not yet reported, and the entry taken last
+  // Only the youngest entry can wait for its report, because no job enters
+  // or starts behind it, so a report always names the entry taken last.
+  reg [ENTRIES-1:0] unreported_reg;
+  reg [ENTRY_W-1:0] last_entry_reg;
 
   // Order of starts, a core job or a list entry each
   wire order_valid;
@@ -111,6 +119,7 @@ module rds_feeder_verdicts #(
       alloc_reg  <= {ENTRIES{1'b0}};
       live_reg   <= {ENTRIES{1'b0}};
       squash_reg <= {ENTRIES{1'b0}};
+      unreported_reg <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         squash_reg[e] <= live_reg[e] &&
@@ -128,11 +137,17 @@ module rds_feeder_verdicts #(
         alloc_reg[head_entry] <= 1'b0;
       end
 
+      // Note the report of the youngest entry's start
+      if (report_i) begin
+        unreported_reg[last_entry_reg] <= 1'b0;
+      end
+
       // Take a filtered job
       if (push_i) begin
         alloc_reg[free_entry] <= 1'b1;
         live_reg[free_entry] <= 1'b1;
         squash_reg[free_entry] <= 1'b0;
+        unreported_reg[free_entry] <= push_unreported_i;
       end
     end
   end
@@ -142,6 +157,7 @@ module rds_feeder_verdicts #(
     if (push_i) begin
       ctx_reg[free_entry]   <= push_ctx_i;
       bound_reg[free_entry] <= push_bound_i;
+      last_entry_reg        <= free_entry;
     end
   end
 
@@ -162,9 +178,12 @@ module rds_feeder_verdicts #(
   );
 
   assign room_o = free_found;
-  assign empty_o = live_reg == {ENTRIES{1'b0}};
+  assign reported_o = (live_reg & ~unreported_reg) != {ENTRIES{1'b0}};
   assign core_turn_o = order_valid && !order_head[ENTRY_W];
-  assign head_valid_o = head_is_entry && head_live && !squash_reg[head_entry];
+
+  // An entry leaves in order only once its start is reported
+  assign head_valid_o = head_is_entry && head_live && !squash_reg[head_entry] &&
+      !unreported_reg[head_entry];
   assign head_ctx_o = ctx_reg[head_entry];
   assign head_bound_o = bound_reg[head_entry];
   assign drop_valid_o = drop_found;

@@ -41,7 +41,10 @@ module rds_feeder_slots_chk (
     input logic       slot_free_o,
     input logic       enlist,
     input logic       unreported_reg,
-    input logic       report
+    input logic       report,
+    input logic       list_take,
+    input logic [`RDS_CTX_W-1:0] list_head_ctx,
+    input logic [`RDS_CTX_W-1:0] unreported_ctx_reg
 );
 
   localparam int SLOTS = 2;
@@ -167,6 +170,16 @@ module rds_feeder_slots_chk (
       rst_n && unreported_reg |-> !id_start_o && !enlist)
   else $error("rds_feeder_slots: job started ahead of the reported start of a listed job");
 
+  // A listed job leaves only once its start is reported
+  wire head_unreported = unreported_reg &&
+      list_head_ctx[`RDS_CTX_QUEUE] == unreported_ctx_reg[`RDS_CTX_QUEUE] &&
+      list_head_ctx[`RDS_CTX_SEQ] == unreported_ctx_reg[`RDS_CTX_SEQ];
+
+  a_report_before_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && list_take |-> !head_unreported)
+  else $error("rds_feeder_slots: listed job left before its start was reported");
+
   c_report_late :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && report);
 
@@ -227,5 +240,8 @@ bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
     .slot_free_o    (slot_free_o),
     .enlist         (enlist),
     .unreported_reg (unreported_reg),
-    .report         (report)
+    .report         (report),
+    .list_take      (list_take),
+    .list_head_ctx  (list_head_ctx),
+    .unreported_ctx_reg(unreported_ctx_reg)
 );
