@@ -217,6 +217,7 @@ module tb_top;
   `include "tb_top_lane_tests.svh"
   `include "tb_top_screen_tests.svh"
   `include "tb_top_screen_targets.svh"
+  `include "tb_top_drop_tests.svh"
 
   initial begin
     int poll_gap;
@@ -447,6 +448,12 @@ module tb_top;
       "top_screen_rate", "top_screen_util", "top_screen_util_short", "top_screen_traffic",
           "top_screen_return", "top_screen_trap_latency": fork
         run_screen_test(test_name);
+      join
+      "top_drop_pop": fork
+        test_drop_pop();
+      join
+      "top_screen_reset_short": fork
+        test_screen_reset_short();
       join
       default: report.fail({"unknown test ", test_name});
     endcase
