@@ -42,36 +42,33 @@
     return $sformatf("feeder %0d %s FIFO", k / 2, k % 2 ? "target" : "query");
   endfunction
 
-  // A number can stay in the drop for many cycles, so only the cycle in which it joins the drop
-  // is taken. A pop in that cycle with entries behind the head meets the drop. It is a hit when, in the next cycle, the head carries the new number, or
-  // more entries have gone than the pop and a push in that cycle account for.
-  logic [31:0] fifo_rising[RESIDUE_FIFOS];
+  // A pop meets a drop when another job's number is in the drop and entries wait behind the
+  // head. It is a hit when, in the next cycle, the head carries a number of that drop, or more
+  // entries have gone than the pop and a push in that cycle account for. A number can stay in
+  // the drop for many cycles, so the cycle in which it joins is kept to time the sweeps.
+  logic [31:0] fifo_dropped[RESIDUE_FIFOS];
 
   function automatic void watch_fifo(int k, fifo_view_t now);
     fifo_view_t last = fifo_last[k];
-    logic [31:0] rising = now.drop & ~last.drop;
+    logic [31:0] others = now.drop & ~(32'h1 << now.head);
     int extra;
     bit left;
     if (fifo_meet[k]) begin
       extra = last.count - 1 + int'(last.push) - now.count;
-      left = now.valid && fifo_rising[k][now.head];
+      left = now.valid && fifo_dropped[k][now.head];
       if (left || extra > int'(last.push)) begin
         fifo_hits++;
-        $display("tb_top: %s: pop met the drop of 0x%08h at cycle %0d, %0d entries dropped behind the head, dropped mark %0s at the head",
-                 fifo_name(k), fifo_rising[k], axil.cycle - 1, extra,
+        $display("tb_top: %s: pop of mark %0d met the drop of 0x%08h at cycle %0d, %0d entries dropped behind the head, mark %0d %0s at the head",
+                 fifo_name(k), last.head, fifo_dropped[k], axil.cycle - 1, extra, now.head,
                  left ? "left" : "not left");
       end
     end
     if (last.pop && last.count >= 2 && now.valid && now.head != last.head)
       handover_pops[k].push_back(axil.cycle - 1);
-    if (rising != '0) drop_cycles[k].push_back(axil.cycle);
-    fifo_meet[k] = now.pop && rising != '0 && now.count >= 2;
-    fifo_rising[k] = rising;
-    if (fifo_meet[k]) begin
-      fifo_meets++;
-      $display("tb_top: %s: pop of mark %0d with %0d entries meets the drop of 0x%08h, cycle %0d",
-               fifo_name(k), now.head, now.count, rising, axil.cycle);
-    end
+    if ((now.drop & ~last.drop) != '0) drop_cycles[k].push_back(axil.cycle);
+    fifo_meet[k] = now.pop && others != '0 && now.count >= 2;
+    fifo_dropped[k] = others;
+    if (fifo_meet[k]) fifo_meets++;
     fifo_last[k] = now;
   endfunction
 
