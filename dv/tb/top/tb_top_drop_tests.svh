@@ -58,9 +58,10 @@
       left = now.valid && fifo_dropped[k][now.head];
       if (left || extra > int'(last.push)) begin
         fifo_hits++;
-        $display("tb_top: %s: pop of mark %0d met the drop of 0x%08h at cycle %0d, %0d entries dropped behind the head, mark %0d %0s at the head",
-                 fifo_name(k), last.head, fifo_dropped[k], axil.cycle - 1, extra, now.head,
-                 left ? "left" : "not left");
+        $display("tb_top: %s: pop of mark %0d met the drop of 0x%08h at cycle %0d, %0d entries dropped behind the head, %0s",
+                 fifo_name(k), last.head, fifo_dropped[k], axil.cycle - 1, extra,
+                 left ? $sformatf("dropped mark %0d left at the head", now.head) :
+                 "no dropped mark left");
       end
     end
     if (last.pop && last.count >= 2 && now.valid && now.head != last.head)
