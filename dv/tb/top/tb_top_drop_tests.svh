@@ -39,7 +39,8 @@
   longint drop_cycles[RESIDUE_FIFOS][$];
 
   function automatic string fifo_name(int k);
-    return $sformatf("feeder %0d %s FIFO", k / 2, k % 2 ? "target" : "query");
+    if (k % 2) return $sformatf("feeder %0d target FIFO", k / 2);
+    return $sformatf("feeder %0d query FIFO", k / 2);
   endfunction
 
   // A pop meets a drop when another job's number is in the drop and entries wait behind the
@@ -53,15 +54,16 @@
     logic [31:0] others = now.drop & ~(32'h1 << now.head);
     int extra;
     bit left;
+    string outcome;
     if (fifo_meet[k]) begin
       extra = last.count - 1 + int'(last.push) - now.count;
       left = now.valid && fifo_dropped[k][now.head];
       if (left || extra > int'(last.push)) begin
         fifo_hits++;
-        $display("tb_top: %s: pop of mark %0d met the drop of 0x%08h at cycle %0d, %0d entries dropped behind the head, %0s",
-                 fifo_name(k), last.head, fifo_dropped[k], axil.cycle - 1, extra,
-                 left ? $sformatf("dropped mark %0d left at the head", now.head) :
-                 "no dropped mark left");
+        if (left) outcome = $sformatf("dropped mark %0d left at the head", now.head);
+        else outcome = "no dropped mark left";
+        $display("tb_top: %s: pop of mark %0d met the drop of 0x%08h at cycle %0d, %0d entries dropped behind the head, %s",
+                 fifo_name(k), last.head, fifo_dropped[k], axil.cycle - 1, extra, outcome);
       end
     end
     if (last.pop && last.count >= 2 && now.valid && now.head != last.head)
