@@ -1225,7 +1225,8 @@ in flight, so descriptors and the streams of running jobs keep the rest.
 When all four prefilters screen at once, DNA is screened at about 3 columns
 per cycle each and protein at about 0.75. The job's slot fetches the first
 bursts of both sequences as it does for any job, so a job that passes can
-start at once and fetches only the rest for its run. A screened job is ready
+start at once and fetches only the rest for its run. A job filtered at once
+fetches nothing. A screened job is ready
 to start once it has passed and its first residues are in its slot.
 
 Screening never traps. A bad residue that the walk needs (a read error or a
@@ -1238,8 +1239,10 @@ SCREENED, INCOMPLETE and BOUND. A job filtered at once reads nothing and
 cannot trap on its sequences.
 
 A filtered job completes through its group leader's completion path, behind
-the completion of every job picked earlier on that group, so the ordering
-rules below hold for it unchanged. Up to 8 filtered jobs per group wait there
+the completion of every job picked earlier on that group. Its completion
+record waits for its queue's turn like any other (Ordering rules), also while
+an older job of the queue still runs on another group during a partition
+change. Up to 8 filtered jobs per group wait there
 for their turn. With those 8 places full, a filtered job keeps its slot and
 the group picks nothing new until a place frees. A screened job holds its
 parameter set from dispatch, counts as in flight, and releases the set when
@@ -1254,8 +1257,11 @@ Ordering rules
   that runs again takes a new number, except after a failed completion
   record (see Traps).
 - CPL_PROD advances one record at a time in sequence order, and only when
-  the record's write has returned OKAY. A queue issues its next completion
-  record only after the previous one has returned OKAY.
+  the record's write has returned OKAY. A completion record other than a
+  trap record is issued only once CPL_PROD has reached its sequence number,
+  that is after every earlier record of its queue has returned OKAY,
+  whichever group ran each job. While it waits it holds its leader's
+  completion path, and the completions behind it there wait with it.
 - A trap record does not wait for earlier records. It is written into the
   slot of its own sequence number, beyond CPL_PROD, as soon as its trap
   commits, and becomes visible in order.
@@ -1411,7 +1417,11 @@ A job being screened on an affected array has not started, so it is
 squashed back with its slot in step 1. A drain never waits for screening. A
 filtered job whose record waits in the completion path of an affected leader
 has completed its work. It is written in its turn, and the drain ends only
-once no such record waits on an affected array. A screened first job of a new
+once no such record waits on an affected array. A job that the leader of a
+new group picks and filters during the drain is not such a record. It waits
+in that completion path until the change takes effect, its start is
+reported and its record written after the switch, and it does not hold the
+drain. A screened first job of a new
 group counts for step 5 once it has passed with its first residues in its
 slot.
 
@@ -1443,8 +1453,9 @@ Width parking
 ~~~~~~~~~~~~~
 
 A descriptor with a legal band width that differs from the width of the group
-that picked it (the width in the pending partition while a change drains) is
-not a trap. The job returns to its queue without acquiring its set: FETCH
+that validates it is not a trap. That is the group that contains the picking
+leader's array under the partition in force, or under the pending partition
+from the cycle after a change is accepted. The job returns to its queue without acquiring its set: FETCH
 rolls back to it, PARKED is set and PARKED_BAND holds its width code. The
 queue is not eligible while parked, and the group picks other queues. PARKED
 clears as soon as the group of the queue's home array has width PARKED_BAND,
@@ -1771,7 +1782,9 @@ index, parameter set or array, and what happens.
    * - Pick or dispatch on an affected array in the cycle a partition change
        is accepted
      - The job is squashed back to its queue if it has not started.
-       Validation from the next cycle uses the new partition.
+       Validation from the next cycle uses the new partition and the width
+       of the group that contains the array, so a job in the dispatch stage
+       of an array that no longer leads a group is parked or squashed back.
    * - STEER write while the queue has jobs in flight, or in the cycle of a
        pick of the queue
      - The picked job counts as in flight on the old group. The queue stops

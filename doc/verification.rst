@@ -53,7 +53,9 @@ Levels
      - ``prefilter_*``: one ``rds_prefilter`` against the model's walk
        (``rds_dpi_screen``), with hand-derived directed cases, random DNA and
        protein pairs at widths 64, 128 and 256, stalls of either stream,
-       verdict backpressure, aborts and resets in mid-walk, and the rate on
+       verdict backpressure, aborts, resets of one to three cycles in
+       mid-walk and while a verdict waits with every handshake offered, and
+       the rate on
        16,384 columns (dv/tb/prefilter/README.rst). The model checks every
        bound against a unit-cost dynamic program confined to the band.
        ``prefilter_landing_proof`` proves one landing step over a group of
@@ -1416,8 +1418,10 @@ checked by the two BMC runs only. A job can still start in the cycle after
 PENDING is set, before the squash-back reaches its slot, so the drain ends at
 most the pass length and 2 cycles after PENDING is set. The pass length is the
 model's, so for real passes only the controller's share carries over. That
-share, PENDING clearing three cycles after the drain is seen twice, is also
-the assertion ``a_drain_switch`` in the controller's checker.
+share, PENDING seen clear within three cycles of the drain seen twice, is also
+the assertion ``a_drain_switch`` in the controller's checker. A change
+accepted in the cycle after the switch may set PENDING again, and the cover
+point ``c_change_after_switch`` marks that case.
 
 For real passes the drain is bounded from the other end, by the last pass
 and walk. Two more properties say that it ends with them. From the third

@@ -93,8 +93,8 @@ module rds_reconf (
   wire drain_done = ((~array_idle_i | waiting_i) & affected) == {ARRAYS{1'b0}};
 
   // Switch two cycles after the drain is seen, from registers only
-  // The first cycle covers a dispatch that is between the pick unit and a
-  // feeder slot. The switch itself is registered so that the chain and the
+  // Two cycles in a row are needed because an array can read idle for one
+  // cycle between passes. The switch itself is registered so that the chain and the
   // traceback units can take the new code on the same edge as the feeders.
   always @(posedge clk) begin
     if (!rst_n) begin
