@@ -217,6 +217,7 @@ module tb_top;
   `include "tb_top_lane_tests.svh"
   `include "tb_top_screen_tests.svh"
   `include "tb_top_screen_targets.svh"
+  `include "tb_top_order_tests.svh"
 
   initial begin
     int poll_gap;
@@ -443,6 +444,12 @@ module tb_top;
       join
       "top_screen_random": fork
         test_screen_random();
+      join
+      "top_screen_order_drain": fork
+        test_screen_order_drain();
+      join
+      "top_screen_at_once_reads": fork
+        test_screen_at_once_reads();
       join
       "top_screen_rate", "top_screen_util", "top_screen_util_short", "top_screen_traffic",
           "top_screen_return", "top_screen_trap_latency": fork
