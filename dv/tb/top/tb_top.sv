@@ -219,6 +219,7 @@ module tb_top;
   `include "tb_top_screen_targets.svh"
   `include "tb_top_race_tests.svh"
   `include "tb_top_drop_tests.svh"
+  `include "tb_top_order_tests.svh"
 
   initial begin
     int poll_gap;
@@ -454,6 +455,11 @@ module tb_top;
       join
       "top_reconf_back_to_back": fork
         test_reconf_back_to_back();
+      "top_screen_order_drain": fork
+        test_screen_order_drain();
+      join
+      "top_screen_at_once_reads": fork
+        test_screen_at_once_reads();
       join
       "top_screen_rate", "top_screen_util", "top_screen_util_short", "top_screen_traffic",
           "top_screen_return", "top_screen_trap_latency": fork
