@@ -733,13 +733,7 @@ module tb_prefilter;
         gap_left--;
         start_valid <= 1'b0;
       end else begin
-        pf_job next = plan[next_job];
-        start_valid <= 1'b1;
-        start_band <= band_code(next.width);
-        start_alpha <= next.alphabet[0];
-        start_long_len <= next.long_len[COORD_W-1:0];
-        start_short_len <= next.short_len[COORD_W-1:0];
-        start_limit <= next.limit[LIMIT_W-1:0];
+        offer_start(plan[next_job]);
       end
     end else begin
       start_valid <= 1'b0;
@@ -767,15 +761,7 @@ module tb_prefilter;
         offer_stream(1'b1, long_fire, job);
         offer_stream(1'b0, short_fire, job);
         verdict_ready <= 1'b1;
-        if (next_job < plan.size()) begin
-          pf_job next = plan[next_job];
-          start_valid <= 1'b1;
-          start_band <= band_code(next.width);
-          start_alpha <= next.alphabet[0];
-          start_long_len <= next.long_len[COORD_W-1:0];
-          start_short_len <= next.short_len[COORD_W-1:0];
-          start_limit <= next.limit[LIMIT_W-1:0];
-        end
+        if (next_job < plan.size()) offer_start(plan[next_job]);
       end else begin
         start_valid <= 1'b0;
         long_valid <= 1'b0;
@@ -834,6 +820,16 @@ module tb_prefilter;
       short_sym <= lanes_of(job.rows, job.short_len, taken);
       short_bad <= bad_of(job.row_bad, job.short_len, taken);
     end
+  endtask
+
+  // Offer the start of a job
+  task automatic offer_start(pf_job next);
+    start_valid <= 1'b1;
+    start_band <= band_code(next.width);
+    start_alpha <= next.alphabet[0];
+    start_long_len <= next.long_len[COORD_W-1:0];
+    start_short_len <= next.short_len[COORD_W-1:0];
+    start_limit <= next.limit[LIMIT_W-1:0];
   endtask
 
   // Hold a transfer not yet taken, or offer the next one, past the end included
