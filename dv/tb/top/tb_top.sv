@@ -455,6 +455,7 @@ module tb_top;
       join
       "top_reconf_back_to_back": fork
         test_reconf_back_to_back();
+      join
       "top_screen_order_drain": fork
         test_screen_order_drain();
       join
