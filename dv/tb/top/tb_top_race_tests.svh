@@ -11,9 +11,19 @@
   longint race_accept_gaps[$];
   int race_rejects = 0;
 
+  // Start reports and anti-diagonals of each array
+  // They come from the queue manager's watch. A job starts when the alignment core takes it from
+  // its slot, which the ports cannot show, and the report comes in the cycle after the start.
+  longint race_start_reports[ARRAYS][$];
+  longint race_last_busy[ARRAYS] = '{default: -1};
+
 `ifndef RDS_GATE_LEVEL
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (dut.u_qmgr.u_rds_reconf_watch.start_valid_i[a]) race_start_reports[a].push_back(axil.cycle);
+        if (dut.u_qmgr.u_rds_reconf_watch.busy_cycle_i[a]) race_last_busy[a] = axil.cycle;
+      end
       if (dut.u_qmgr.u_reconf.u_rds_reconf_chk.switch_o) race_switch_cycle = axil.cycle;
       if (axil.awvalid && axil.wvalid && axil.awready && axil.wready &&
           axil.awaddr == `RDS_REG_PARTITION) begin
@@ -253,11 +263,18 @@
 
   // Dispatch during a drain: 4x64 in force with every array idle, one 64-wide job on queue 1
   // (home 1), and PARTITION 1x256 written at a swept offset from its descriptor's last beat.
-  // Whether the job was validated before the write and squashed back, or after it against
-  // width 256, it must park, and nothing may hold its set once the change is in force.
+  // A job that has not started when the write is accepted must park, whether it was validated
+  // before the write and squashed back or after it against width 256, and nothing may hold its
+  // set once the change is in force. A job that has started runs on array 1 under 4x64, the
+  // change waits for its pass, and its set is released as its record returns.
   task automatic test_reconf_dispatch_drain();
     int low;
     int high;
+    int parked_steps = 0;
+    int started_steps = 0;
+`ifdef RDS_GATE_LEVEL
+    report.fail("the start reports need the queue manager's names, which a netlist lacks");
+`endif
     race_offsets(6, 21, low, high);
     sw.bring_up();
     sw.stage(sw.dna_set());
@@ -274,13 +291,19 @@
       logic [31:0] value;
       logic [31:0] part;
       logic [31:0] count;
+      logic [31:0] produced;
       longint first_beat;
       longint written;
+      longint accepted;
       longint arrived;
       longint part_cycle;
       longint count_cycle;
+      longint rung;
+      longint start_report = -1;
       longint start;
+      int accepts_before;
       bit switched = 1'b0;
+      bit started;
       bit met;
       $display("tb_top: %s: write 1x256 %0d cycles after the descriptor, cycle %0d", label,
                offset, axil.cycle);
@@ -296,53 +319,117 @@
       sw.poll_pause[1] = 1'b1;
       enqueue_full(job);
       watch_job(job);
+      rung = axil.cycle;
       sw.doorbell(1);
       race_first_beat(job, label, first_beat);
       sw.bus.start_in(first_beat + 3 + offset);
+      accepts_before = race_accept_cycles.size();
       sw.bus.write_at(`RDS_REG_PARTITION, {29'd0, `RDS_PART_1X256}, written);
 
-      // Check that nothing holds the job's set once the change is in force
+      // Wait for the change, reading the job's set at the switch
       start = axil.cycle;
       while (!switched && axil.cycle - start < RACE_CHANGE_LIMIT) begin
         timed_read(`RDS_REG_PART_STATUS, part, part_cycle);
         timed_read(`RDS_REG_SET_STATUS + 16'(4 * job.set), count, count_cycle);
-        if (part[2:0] == `RDS_PART_1X256 && !part[`RDS_PART_STATUS_PENDING]) begin
-          switched = 1'b1;
-          if (count[`RDS_SET_STATUS_COUNT] != 0)
-            record_error($sformatf("%s: set %0d held by %0d jobs at %0d, with 1x256 in force at %0d",
-                                   label, job.set, count[`RDS_SET_STATUS_COUNT], count_cycle,
-                                   part_cycle));
-        end
+        if (part[2:0] == `RDS_PART_1X256 && !part[`RDS_PART_STATUS_PENDING]) switched = 1'b1;
       end
+      read_queue(1, `RDS_QREG_CPL_PROD, produced);
       arrived = descriptor_done(job, first_beat);
-      $display("tb_top: %s: descriptor in at %0d, 1x256 written at %0d (%0d cycles after), in force by %0d",
-               label, arrived, written, written - arrived, part_cycle);
       if (!switched) report.fail($sformatf("%s: 1x256 never took effect", label));
       if (part[`RDS_PART_STATUS_REJECTED])
         record_error($sformatf("%s: the write of 1x256 was rejected", label));
+      if (race_accept_cycles.size() != accepts_before + 1)
+        report.fail($sformatf("%s: the write of 1x256 at %0d was not seen accepted", label,
+                              written));
+      accepted = race_accept_cycles[$];
       sw.bus.write(`RDS_REG_IRQ_STATUS, RECONF_BIT);
 
-      // Check that the 64-wide job parks under 1x256 and runs nowhere
-      sw.bus.poll(queue_reg(1, `RDS_QREG_STATUS), PARKED_FIELDS | 32'h7,
-                  QUEUE_PARKED | (32'(`RDS_BAND_64) << 5) | `RDS_QSTATE_RUNNING, 3000, met, value);
-      if (!met)
-        record_error($sformatf("%s: queue 1 not parked on its 64-wide job under 1x256: STATUS 0x%03h",
-                               label, value));
-      repeat (100) @(posedge clk);
-      sw.bus.check(queue_reg(1, `RDS_QREG_STATUS), PARKED_FIELDS, QUEUE_PARKED,
-                   {label, ": still parked"});
-      check_fetch(job, job.index, job.seq, {label, ": parked"});
-      check_cpl_prod(job, job.seq, {label, ": parked"});
-      sw.bus.check(`RDS_REG_SET_STATUS + 16'(4 * job.set), 32'hFF, 32'h0,
-                   {label, ": set free while parked"});
-      for (int a = 0; a < ARRAYS; a++) begin
-        sw.bus.check(`RDS_REG_STAT_BUSY + 16'(4 * a), 32'hFFFF_FFFF, busy_before[a],
-                     $sformatf("%s: STAT_BUSY[%0d] while parked", label, a));
-        sw.bus.check(`RDS_REG_STAT_CELLS + 16'(4 * a), 32'hFFFF_FFFF, cells_before[a],
-                     $sformatf("%s: STAT_CELLS[%0d] while parked", label, a));
+      // Classify the step by the job's start on array 1. A start in the cycle of the accepted
+      // write counts as started, because the squash-back acts from the next cycle.
+      foreach (race_start_reports[1][k])
+      if (start_report < 0 && race_start_reports[1][k] > rung) start_report = race_start_reports[1][k];
+      started = start_report >= 0 && start_report - 1 <= accepted;
+      $display("tb_top: %s: descriptor in at %0d, 1x256 accepted at %0d (%0d cycles after), job %s, switch at %0d, in force by %0d",
+               label, arrived, accepted, accepted - arrived,
+               start_report < 0 ? "not started" : $sformatf("started at %0d", start_report - 1),
+               race_switch_cycle, part_cycle);
+
+      if (!started) begin
+        parked_steps++;
+
+        // Check that nothing held the job's set once the change was in force
+        if (count[`RDS_SET_STATUS_COUNT] != 0)
+          record_error($sformatf("%s: set %0d held by %0d jobs at %0d, with 1x256 in force at %0d",
+                                 label, job.set, count[`RDS_SET_STATUS_COUNT], count_cycle,
+                                 part_cycle));
+
+        // Check that the 64-wide job parks under 1x256 and runs nowhere
+        sw.bus.poll(queue_reg(1, `RDS_QREG_STATUS), PARKED_FIELDS | 32'h7,
+                    QUEUE_PARKED | (32'(`RDS_BAND_64) << 5) | `RDS_QSTATE_RUNNING, 3000, met, value);
+        if (!met)
+          record_error($sformatf("%s: queue 1 not parked on its 64-wide job under 1x256: STATUS 0x%03h",
+                                 label, value));
+        repeat (100) @(posedge clk);
+        sw.bus.check(queue_reg(1, `RDS_QREG_STATUS), PARKED_FIELDS, QUEUE_PARKED,
+                     {label, ": still parked"});
+        check_fetch(job, job.index, job.seq, {label, ": parked"});
+        check_cpl_prod(job, job.seq, {label, ": parked"});
+        sw.bus.check(`RDS_REG_SET_STATUS + 16'(4 * job.set), 32'hFF, 32'h0,
+                     {label, ": set free while parked"});
+        for (int a = 0; a < ARRAYS; a++) begin
+          sw.bus.check(`RDS_REG_STAT_BUSY + 16'(4 * a), 32'hFFFF_FFFF, busy_before[a],
+                       $sformatf("%s: STAT_BUSY[%0d] while parked", label, a));
+          sw.bus.check(`RDS_REG_STAT_CELLS + 16'(4 * a), 32'hFFFF_FFFF, cells_before[a],
+                       $sformatf("%s: STAT_CELLS[%0d] while parked", label, a));
+        end
+      end else begin
+        started_steps++;
+
+        // Check that the change waited for the job's last anti-diagonal on array 1
+        if (race_last_busy[1] < start_report || race_last_busy[1] > race_switch_cycle)
+          record_error($sformatf("%s: last anti-diagonal of array 1 at %0d, for a job started at %0d and a switch at %0d",
+                                 label, race_last_busy[1], start_report - 1, race_switch_cycle));
+
+        // Check that the set is held until the record returns and released with it
+        if (produced[15:0] == 16'(job.seq) && count[`RDS_SET_STATUS_COUNT] != 1)
+          record_error($sformatf("%s: set %0d held by %0d jobs at %0d, with the started job's record not returned",
+                                 label, job.set, count[`RDS_SET_STATUS_COUNT], count_cycle));
+        start = axil.cycle;
+        met = 1'b0;
+        while (!met && axil.cycle - start < 3000) begin
+          logic [31:0] produced_first;
+          read_queue(1, `RDS_QREG_CPL_PROD, produced_first);
+          sw.bus.read(`RDS_REG_SET_STATUS + 16'(4 * job.set), count);
+          read_queue(1, `RDS_QREG_CPL_PROD, produced);
+          met = produced_first[15:0] == 16'(job.seq + 1);
+          if (met && count[`RDS_SET_STATUS_COUNT] != 0)
+            record_error($sformatf("%s: set %0d held by %0d jobs after the record returned", label,
+                                   job.set, count[`RDS_SET_STATUS_COUNT]));
+          if (produced[15:0] == 16'(job.seq) && count[`RDS_SET_STATUS_COUNT] != 1)
+            record_error($sformatf("%s: set %0d held by %0d jobs before the record returned",
+                                   label, job.set, count[`RDS_SET_STATUS_COUNT]));
+        end
+        if (!met) record_error($sformatf("%s: the started job's record never returned", label));
+        check_fetch(job, job.index + 1, job.seq + 1, {label, ": ran"});
+        sw.bus.check(queue_reg(1, `RDS_QREG_STATUS), PARKED_FIELDS, 32'h0,
+                     {label, ": not parked after running"});
+
+        // Check the record against the model and the counters of the group led by array 1
+        sw.poll_pause[1] = 1'b0;
+        wait_queue_empty(1);
+        for (int a = 0; a < ARRAYS; a++) begin
+          logic [31:0] expected_cells = cells_before[a];
+          if (a == 1) expected_cells += 32'(cpl_field(job.expect_record, CPL_CELLS));
+          sw.bus.read(`RDS_REG_STAT_BUSY + 16'(4 * a), value);
+          if ((a == 1) == (value == busy_before[a]))
+            record_error($sformatf("%s: STAT_BUSY[%0d] went from %0d to %0d for a job that ran on array 1",
+                                   label, a, busy_before[a], value));
+          sw.bus.check(`RDS_REG_STAT_CELLS + 16'(4 * a), 32'hFFFF_FFFF, expected_cells,
+                       $sformatf("%s: STAT_CELLS[%0d] after the job ran", label, a));
+        end
       end
 
-      // Return to 4x64, where the job runs
+      // Return to 4x64, where a parked job runs
       sw.poll_pause[1] = 1'b0;
       race_change(`RDS_PART_4X64, {label, ": return"});
       sw.bus.check(queue_reg(1, `RDS_QREG_STATUS), PARKED_FIELDS, 32'h0,
@@ -352,6 +439,9 @@
     end
     sw.stop_pollers();
     check_statistics_extra("dispatch drain", 0);
+    $display("tb_top: dispatch drain: %0d steps parked a job that had not started, %0d ran a job that had started",
+             parked_steps, started_steps);
+    if (parked_steps == 0) record_error("no step wrote the change before the job started");
   endtask
 
   // Back-to-back changes: with every array loaded, a change from 4x64 is written, then 4x64
