@@ -175,6 +175,25 @@ The corner cases of the requirements run in these tests.
      - top_reconf_every_change, top_reconf_unknown_fit
    * - steering changes of queues with jobs in flight on loaded arrays
      - top_steer_live
+   * - a squash-back of the job waiting in a leader's start slot while a
+       dispatch heads for the other, free slot
+     - top_reconf_slot_handover
+   * - a partition change accepted while a job is in a feeder's dispatch
+       stage, swept over the stage's cycles
+     - top_reconf_dispatch_drain
+   * - a partition change accepted in the first cycle after a switch
+     - top_reconf_back_to_back
+   * - a residue FIFO pop in the cycle of a drop of the job behind it, after
+       a partition squash-back, a RESULT_OVF trap and a failed record
+     - top_drop_pop, top_drop_pop_overflow, top_drop_pop_write_error
+   * - a job filtered at once and picked by a new group during a drain,
+       behind an older job of its queue on the old group
+     - top_screen_order_drain
+   * - jobs filtered at once, alone, with error responses and between
+       jobs that run
+     - top_screen_at_once_reads
+   * - resets of one to three cycles while every prefilter walks
+     - top_screen_reset_short, prefilter_reset_short
    * - lanes at -126 and 189, gap states at -126 and 0, and the edge
        cross-lane conditions at their largest values down column 1 and along
        row 1, in every mode and width
@@ -1335,6 +1354,13 @@ flop that a called function reads by name, and the simulator reads such a
 flop after the clock edge. A take in the cycle of a failed record's report
 then looks like a take after it. That is how ``top_close_record_drop``
 failed at offset 104, although the writer dropped the record as it must.
+
+The writer's checker also asserts that a completion record other than a trap
+record is taken, and written on AW, only with its queue's CPL_PROD at its
+sequence number. The queue checker asserts that such a record that returns
+OKAY and is not squashed matches CPL_PROD, so the queue never drops one. No
+proof covers this order across the writer and the queues, because the trap
+point proof has no queues and the completion order proof has no writer.
 
 The completion order proof runs on one ``rds_qmgr_queue`` and the trap unit
 ``rds_trap``, which halts the queue. The dispatch faults, trap commits, job
