@@ -34,18 +34,33 @@ if [[ ! -f $netlist ]]; then
 fi
 tail -n 1 "$out_dir/synth.out" 2>/dev/null || true
 
-# Start again when the netlist is newer than the flow's copy
+# Start again on a new netlist or new constraints
+# make never remakes the flow's copies (-o below), so a layout would otherwise
+# go on against the netlist and constraints that it started from.
+sdc_copy=$results/1_2_yosys.sdc
+reason=
 if [[ -f $results/1_synth.odb && $netlist -nt $results/1_synth.odb ]]; then
-  echo "pnr: new netlist, clearing the earlier layout"
+  reason="new netlist"
+elif [[ -f $sdc_copy ]] && { [[ $sdc_file -nt $sdc_copy ]] || ! cmp -s "$sdc_file" "$sdc_copy"; }; then
+  reason="new constraints $sdc_file"
+fi
+if [[ -n $reason ]]; then
+  echo "pnr: $reason, clearing the earlier layout"
   rm -rf "$out_dir/results" "$out_dir/logs" "$out_dir/reports" "$out_dir/objects"
 fi
 
-# Hand the netlist to the flow as its synthesis result
+# Hand the netlist and constraints to the flow as its synthesis result
 # The stock flow remakes its synthesis results on every call, and with them
 # every stage, unless make is told to take both files as they are (-o).
 mkdir -p "$results"
 [[ -f $results/1_2_yosys.v ]] || cp -p "$netlist" "$results/1_2_yosys.v"
-[[ -f $results/1_2_yosys.sdc ]] || cp -p "$sdc_file" "$results/1_2_yosys.sdc"
+[[ -f $sdc_copy ]] || cp -p "$sdc_file" "$sdc_copy"
+
+# Record the constraints of the layout for the report
+{
+  echo "sdc_path $(realpath "$sdc_file")"
+  echo "sdc_sha256 $(sha256sum < "$sdc_copy" | cut -d ' ' -f 1)"
+} > "$out_dir/constraints.txt"
 
 # Run the flow with the router in place of openroad
 # The virtual port clock takes the tree's latency from the tree onwards. The
