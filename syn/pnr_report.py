@@ -2,6 +2,7 @@
 """Layout figures and verdicts"""
 
 import glob
+import hashlib
 import json
 import os
 import re
@@ -256,6 +257,28 @@ def read_edges(path, names, report):
         report.verdict("tile-edge", worst >= 0, f"worst {worst:.1f} ps, {total} paths")
 
 
+def check_constraints(path, report):
+    """Compare the constraints that the layout used with the file as it is now"""
+    if not os.path.isfile(path):
+        report.verdict("constraints", False, f"{path} not found")
+        return
+    with open(path) as handle:
+        record = dict(line.rstrip("\n").split(" ", 1) for line in handle if " " in line)
+    sdc = record.get("sdc_path")
+    used = record.get("sdc_sha256")
+    if not sdc or not used:
+        report.verdict("constraints", False, f"{path} has no sdc_path or sdc_sha256 line")
+        return
+    report.figure("constraints", f"{sdc} sha256 {used}")
+    if not os.path.isfile(sdc):
+        report.verdict("constraints", False, f"{sdc} not found")
+        return
+    with open(sdc, "rb") as handle:
+        now = hashlib.sha256(handle.read()).hexdigest()
+    report.verdict("constraints", now == used,
+                   "unchanged since the layout" if now == used else f"changed since the layout, now sha256 {now}")
+
+
 def read_layout(work):
     """Print the figures of one layout, and return True when every check passes"""
     work = work.rstrip("/")
@@ -286,6 +309,9 @@ def read_layout(work):
                 words = line.split()
                 if len(words) == 2 and words[0] in ("worst_slack_ps", "cells", "macros", "run_s"):
                     report.figure(f"synthesis {words[0]}", words[1])
+
+    # Constraints of the layout
+    check_constraints(os.path.join(work, "constraints.txt"), report)
 
     # Final figures
     figures = read_figures(os.path.join(reports_dir, "6_figures.rpt"), report)
