@@ -41,7 +41,10 @@ module rds_feeder_slots_chk (
     input logic       slot_free_o,
     input logic       enlist,
     input logic       unreported_reg,
-    input logic       report
+    input logic       report,
+    input logic       list_take,
+    input logic [`RDS_CTX_W-1:0] list_head_ctx,
+    input logic [`RDS_CTX_W-1:0] unreported_ctx_reg
 );
 
   localparam int SLOTS = 2;
@@ -167,8 +170,35 @@ module rds_feeder_slots_chk (
       rst_n && unreported_reg |-> !id_start_o && !enlist)
   else $error("rds_feeder_slots: job started ahead of the reported start of a listed job");
 
+  // A listed job leaves only once its start is reported
+  wire head_unreported = unreported_reg &&
+      list_head_ctx[`RDS_CTX_QUEUE] == unreported_ctx_reg[`RDS_CTX_QUEUE] &&
+      list_head_ctx[`RDS_CTX_SEQ] == unreported_ctx_reg[`RDS_CTX_SEQ];
+
+  a_report_before_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && list_take |-> !head_unreported)
+  else $error("rds_feeder_slots: listed job left before its start was reported");
+
   c_report_late :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && report);
+
+  // A load lands in a free slot, which keeps it
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && load_i |-> !busy_reg[load_slot_o])
+  else $error("rds_feeder_slots: job loaded into busy slot %0d", load_slot_o);
+
+  a_load_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && load_i |=> busy_reg[$past(load_slot_o)] && !started_reg[$past(load_slot_o)])
+  else $error("rds_feeder_slots: loaded job lost from its slot");
+
+  // The start slot is empty only while the other slot holds no job to start
+  a_start_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !busy_reg[start_reg] |-> !busy_reg[!start_reg] || started_reg[!start_reg])
+  else $error("rds_feeder_slots: start slot %0d empty behind a job waiting to start", start_reg);
 
   c_full_wait :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && filt_waits && !list_room);
@@ -210,5 +240,8 @@ bind rds_feeder_slots rds_feeder_slots_chk u_rds_feeder_slots_chk (
     .slot_free_o    (slot_free_o),
     .enlist         (enlist),
     .unreported_reg (unreported_reg),
-    .report         (report)
+    .report         (report),
+    .list_take      (list_take),
+    .list_head_ctx  (list_head_ctx),
+    .unreported_ctx_reg(unreported_ctx_reg)
 );

@@ -217,6 +217,9 @@ module tb_top;
   `include "tb_top_lane_tests.svh"
   `include "tb_top_screen_tests.svh"
   `include "tb_top_screen_targets.svh"
+  `include "tb_top_race_tests.svh"
+  `include "tb_top_drop_tests.svh"
+  `include "tb_top_order_tests.svh"
 
   initial begin
     int poll_gap;
@@ -444,9 +447,29 @@ module tb_top;
       "top_screen_random": fork
         test_screen_random();
       join
+      "top_reconf_slot_handover": fork
+        test_reconf_slot_handover();
+      join
+      "top_reconf_dispatch_drain": fork
+        test_reconf_dispatch_drain();
+      join
+      "top_reconf_back_to_back": fork
+        test_reconf_back_to_back();
+      "top_screen_order_drain": fork
+        test_screen_order_drain();
+      join
+      "top_screen_at_once_reads": fork
+        test_screen_at_once_reads();
+      join
       "top_screen_rate", "top_screen_util", "top_screen_util_short", "top_screen_traffic",
           "top_screen_return", "top_screen_trap_latency": fork
         run_screen_test(test_name);
+      join
+      "top_drop_pop": fork
+        test_drop_pop();
+      join
+      "top_screen_reset_short": fork
+        test_screen_reset_short();
       join
       default: report.fail({"unknown test ", test_name});
     endcase
