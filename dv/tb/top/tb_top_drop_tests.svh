@@ -75,6 +75,8 @@
     fifo_last[k] = now;
   endfunction
 
+  // The watches read the bound checkers, which a netlist lacks
+`ifndef RDS_GATE_LEVEL
   always @(posedge clk) begin
     if (fifo_watch_on && rst_n) begin
       watch_fifo(0, `TB_FIFO_VIEW(dut.g_feeder[0].u_feeder.u_residues.u_query.u_rds_fifo_chk));
@@ -87,6 +89,7 @@
       watch_fifo(7, `TB_FIFO_VIEW(dut.g_feeder[3].u_feeder.u_residues.u_target.u_rds_fifo_chk));
     end
   end
+`endif
 
 `undef TB_FIFO_VIEW
 
@@ -460,6 +463,9 @@
 
   task automatic test_drop_pop();
     string which = "reconf";
+`ifdef RDS_GATE_LEVEL
+    report.fail("the residue FIFO watch needs the feeders' names, which a netlist lacks");
+`endif
     void'($value$plusargs("drop_case=%s", which));
     case (which)
       "reconf": drop_pop_reconf();
@@ -495,6 +501,7 @@
     `TB_PREFILTER(array).long_ready_o || \
     `TB_PREFILTER(array).short_valid_i && `TB_PREFILTER(array).short_ready_o)
 
+`ifndef RDS_GATE_LEVEL
   always @(posedge clk) begin
     `TB_PREFILTER_WATCH(0);
     `TB_PREFILTER_WATCH(1);
@@ -512,6 +519,16 @@
     return {`TB_PREFILTER_MOVES(3), `TB_PREFILTER_MOVES(2), `TB_PREFILTER_MOVES(1),
             `TB_PREFILTER_MOVES(0)};
   endfunction
+
+`else
+  function automatic logic [3:0] prefilters_wanting();
+    return 4'd0;
+  endfunction
+
+  function automatic logic [3:0] prefilters_moving();
+    return 4'd0;
+  endfunction
+`endif
 
 `undef TB_PREFILTER_MOVES
 `undef TB_PREFILTER_WATCH
@@ -574,6 +591,9 @@
   task automatic test_screen_reset_short();
     int lengths[3] = '{1, 2, 3};
     int bell_queue = -1;
+`ifdef RDS_GATE_LEVEL
+    report.fail("the prefilter watch needs the feeders' names, which a netlist lacks");
+`endif
     sw.bring_up();
     prefilter_watch_on = 1'b1;
     for (int round = 0; round <= 3; round++) begin
