@@ -811,15 +811,7 @@ module tb_prefilter;
       else short_valid <= 1'b0;
       return;
     end
-    if (columns) begin
-      long_valid <= 1'b1;
-      long_sym <= lanes_of(job.cols, job.long_len, taken);
-      long_bad <= bad_of(job.col_bad, job.long_len, taken);
-    end else begin
-      short_valid <= 1'b1;
-      short_sym <= lanes_of(job.rows, job.short_len, taken);
-      short_bad <= bad_of(job.row_bad, job.short_len, taken);
-    end
+    offer_stream(columns, fired, job);
   endtask
 
   // Offer the start of a job
