@@ -831,6 +831,13 @@ cores, and could not have ended within 120 minutes on 2.
      - Wall-clock time
      - CPU time
      - Checks
+   * - 8 cores, commit "Point mutant m058 at the line of its text, which
+       the verdict list's new lines moved below a second copy of the same
+       text", while synthesis, equivalence and gate-level runs of the block
+       shared the machine
+     - 25 min 34 s
+     - 142 min
+     - 266 passed, 0 failed
    * - 8 cores, commit "Describe screening among the README's features and
        show the prefilter in the block diagram", while the 2-core run below
        held cores 0 and 1
@@ -865,8 +872,10 @@ Every run was made on a clean clone with an empty ``HOME``. The two runs of
 the screening version ran at the same time on the shared machine, with
 cores 0 and 1 held for the 2-core run, so both figures are longer than a
 run alone would be. The CPU time of those runs is the user and system time
-that ``time`` gave around ``.ci/run``. The 2-core run of this version was
-stopped before its end, so its time is not known. The CPU time of the
+that ``time`` gave around ``.ci/run``. The 2-core run of the screening
+version was stopped before its end, so its time is not known, and the
+version with the repairs of record order, slot handover and dispatch
+validation was run on 8 cores only. The CPU time of the
 8-core run rose from 115 to 168 minutes with the screening tests, the
 prefilter and the tile (the latter figure taken beside the 2-core run), and
 at the 2-core run's earlier rate of about 0.44 minutes of wall
@@ -1707,6 +1716,16 @@ Design                 Job                     Cells      Time      Open values
 ``rds_chain_array``    ``rds_pe``              6,076      3 s       none
 ``rds_chain_array``    ``rds_chain_array``     99,499     35 s      none
 =====================  ======================  =========  ========  ============
+
+On the netlist of the version with the repairs of record order, slot
+handover and dispatch validation (``make gates-netlist DESIGN=rds_top``,
+-190.5 ps, 2,254,006 cells), the ten unit jobs of ``rds_top`` exited with 0,
+and the top job, which holds the four feeders with their prefilters
+(387,377 cells), exited with 2 after 2,402 s, so that netlist is not proved
+equal to its RTL. Its hint asked for the reset to be named, which was not
+tried. ``make gates DESIGN=rds_top`` passed all four tests on that netlist:
+``gates_xstart`` in 8.0 s, ``gates_top_one_queue`` in 62.0 s,
+``gates_top_tb_directed`` in 100.1 s and ``gates_top_reset_mid_tb`` in 72.0 s.
 
 A job of the whole synthesized netlist of ``rds_chain_array`` gave no answer.
 That netlist (488,140 cells) came from an earlier synthesis run than the one
