@@ -1722,8 +1722,10 @@ handover and dispatch validation (``make gates-netlist DESIGN=rds_top``,
 -190.5 ps, 2,254,006 cells), the ten unit jobs of ``rds_top`` exited with 0,
 and the top job, which holds the four feeders with their prefilters
 (387,377 cells), exited with 2 after 2,402 s, so that netlist is not proved
-equal to its RTL. Its hint asked for the reset to be named, which was not
-tried. ``make gates DESIGN=rds_top`` passed all four tests on that netlist:
+equal to its RTL. Its hint asked for the reset to be named. One run of that
+job by hand, with the mode set to reset and ``rst_n`` held low for 2 cycles,
+ended NOT-EQUIVALENT after 18 minutes at the queue manager's box input
+``disp_cause_i[11]`` in frame 1. The difference was not analysed. ``make gates DESIGN=rds_top`` passed all four tests on that netlist:
 ``gates_xstart`` in 8.0 s, ``gates_top_one_queue`` in 62.0 s,
 ``gates_top_tb_directed`` in 100.1 s and ``gates_top_reset_mid_tb`` in 72.0 s.
 
