@@ -186,8 +186,8 @@ module rds_feeder_dispatch #(
   reg [1:0] judged_band_reg;
   reg [1:0] judged_band_next;
   wire band_moved = pick_band_i != judged_band_reg;
-  wire acquire = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg &&
-      !band_moved;
+  wire check_fit = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg;
+  wire acquire = check_fit && !band_moved;
 
   // Work signals
   reg [SPAN_W-1:0] q_span;
@@ -451,7 +451,7 @@ module rds_feeder_dispatch #(
   assign load_limit_o = d_limit;
   assign load_query_long_o = query_long_reg;
   assign load_at_once_o = at_once_reg;
-  assign check_fit_o = disp_state_reg == DISP_CHECK && !read_bad && !desc_bad_reg && !band_other_reg;
+  assign check_fit_o = check_fit;
   assign check_band_o = judged_band_reg;
 
   // Reserved descriptor bytes are not needed
