@@ -35,7 +35,9 @@ module rds_qmgr_queue #(
     input  wire [       `RDS_IDX_W-1:0] halt_index_i,
     input  wire [       `RDS_IDX_W-1:0] halt_seq_i,
     input  wire                         halting_i,
-    input  wire                         halting_copy_i,
+    input  wire                         halting_pick_i,
+    input  wire                         halting_squash_i,
+    input  wire                         halting_start_i,
     input  wire                         halted_i,
     input  wire [       `RDS_IDX_W-1:0] halt_squash_seq_i,
     input  wire [ `RDS_AXIL_DATA_W-1:0] trap_info_i,
@@ -138,12 +140,13 @@ module rds_qmgr_queue #(
   // Squash range covers every sequence number from squash_seq onward
   // A halt squashes until the queue is empty, a squash-back until its own
   // jobs have left. Each sequence number is compared with both squash
-  // starts, and halting_i picks the result last, because it arrives late
-  // from the trap unit. The start compare and the squash-back read their own
-  // copy of halting, which keeps the load of either register small.
+  // starts, and halting picks the result last, because it arrives late from
+  // the trap unit. The pick eligibility, the squash outputs and the verdicts
+  // each read a copy of halting of their own, which keeps the load of every
+  // copy small.
   wire held = halting_i || halted_i;
-  wire squashing = halting_i || back_reg;
-  wire [IDX_W-1:0] squash_seq = halting_i ? halt_squash_seq_i : back_seq_reg;
+  wire squashing = halting_squash_i || back_reg;
+  wire [IDX_W-1:0] squash_seq = halting_squash_i ? halt_squash_seq_i : back_seq_reg;
   wire [IDX_W-1:0] done_from_halt = done_seq_i - halt_squash_seq_i;
   wire [IDX_W-1:0] done_from_back = done_seq_i - back_seq_reg;
   wire [IDX_W-1:0] disp_from_halt = disp_seq_i - halt_squash_seq_i;
@@ -152,10 +155,13 @@ module rds_qmgr_queue #(
   wire [IDX_W-1:0] early_from_back = early_seq_reg - back_seq_reg;
   wire [IDX_W-1:0] start_from_halt = start_seq_i - halt_squash_seq_i;
   wire [IDX_W-1:0] start_from_back = start_seq_i - back_seq_reg;
-  wire done_squashed = halting_i ? !done_from_halt[IDX_W-1] : back_reg && !done_from_back[IDX_W-1];
-  wire disp_squashed = halting_i ? !disp_from_halt[IDX_W-1] : back_reg && !disp_from_back[IDX_W-1];
-  wire early_squashed = halting_i ? !early_from_halt[IDX_W-1] : back_reg && !early_from_back[IDX_W-1];
-  wire start_squashed = halting_copy_i ? !start_from_halt[IDX_W-1] :
+  wire done_squashed = halting_start_i ? !done_from_halt[IDX_W-1] :
+      back_reg && !done_from_back[IDX_W-1];
+  wire disp_squashed = halting_start_i ? !disp_from_halt[IDX_W-1] :
+      back_reg && !disp_from_back[IDX_W-1];
+  wire early_squashed = halting_start_i ? !early_from_halt[IDX_W-1] :
+      back_reg && !early_from_back[IDX_W-1];
+  wire start_squashed = halting_start_i ? !start_from_halt[IDX_W-1] :
       back_reg && !start_from_back[IDX_W-1];
   wire disp_parked = disp_valid_i && (disp_status_i == `RDS_DISP_PARKED);
 
@@ -207,8 +213,8 @@ module rds_qmgr_queue #(
   wire cpl_free = ((cpl_used & cpl_room_mask) == {IDX_W{1'b0}});
   reg cpl_free_reg;
 
-  wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !held && !parked_reg &&
-      !steer_pending_i && !back_reg && (leader_home_reg == home_i) && !pick_reg;
+  wire queue_ready = (state_reg == `RDS_QSTATE_RUNNING) && !halting_pick_i && !halted_i &&
+      !parked_reg && !steer_pending_i && !back_reg && (leader_home_reg == home_i) && !pick_reg;
   assign eligible_o = block_enable_i && queue_ready && (desc_prod_reg != fetch_index_reg) &&
       cpl_free_reg;
 
@@ -339,7 +345,7 @@ module rds_qmgr_queue #(
     end
 
     // A halt takes over a squash-back, because it squashes at least as much
-    if (halt_i || halting_copy_i) begin
+    if (halt_i || halting_start_i) begin
       back_next = 1'b0;
     end
 
@@ -348,7 +354,7 @@ module rds_qmgr_queue #(
     // the indices only at the end of this cycle. The pick of this cycle comes
     // late from the pick unit, so it only selects between sizes formed
     // without it.
-    if (back_i && !back_reg && !halt_i && !halting_copy_i) begin
+    if (back_i && !back_reg && !halt_i && !halting_start_i) begin
       back_size = fetch_seq_next - start_seq_next;
       back_any  = pick_i ? (back_size != {IDX_W{1'b1}}) : (back_size != {IDX_W{1'b0}});
       if (back_any) begin

@@ -249,7 +249,9 @@ module rds_top (
   wire [QUEUES*IDX_W-1:0] halt_index;
   wire [QUEUES*IDX_W-1:0] halt_seq;
   wire [QUEUES-1:0] halting;
-  wire [QUEUES-1:0] halting_copy;
+  wire [QUEUES-1:0] halting_pick;
+  wire [QUEUES-1:0] halting_squash;
+  wire [QUEUES-1:0] halting_start;
   wire [QUEUES-1:0] halted;
   wire [QUEUES*IDX_W-1:0] halt_squash_seq;
   wire [QUEUES-1:0] trap_irq;
@@ -324,7 +326,9 @@ module rds_top (
       .halt_index_i    (halt_index),
       .halt_seq_i      (halt_seq),
       .halting_i       (halting),
-      .halting_copy_i  (halting_copy),
+      .halting_pick_i  (halting_pick),
+      .halting_squash_i(halting_squash),
+      .halting_start_i (halting_start),
       .halted_i        (halted),
       .halt_squash_seq_i(halt_squash_seq),
       .trap_irq_i      (trap_irq),
@@ -389,7 +393,9 @@ module rds_top (
       .halt_index_o     (halt_index),
       .halt_seq_o       (halt_seq),
       .halting_o        (halting),
-      .halting_copy_o   (halting_copy),
+      .halting_pick_o   (halting_pick),
+      .halting_squash_o (halting_squash),
+      .halting_start_o  (halting_start),
       .halted_o         (halted),
       .halt_squash_seq_o(halt_squash_seq),
       .irq_o            (trap_irq),

@@ -48,7 +48,9 @@ module rds_trap (
     output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_index_o,
     output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_o,
-    output wire [                 `RDS_NUM_QUEUES-1:0] halting_copy_o,
+    output wire [                 `RDS_NUM_QUEUES-1:0] halting_pick_o,
+    output wire [                 `RDS_NUM_QUEUES-1:0] halting_squash_o,
+    output wire [                 `RDS_NUM_QUEUES-1:0] halting_start_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halted_o,
     output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_squash_seq_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] irq_o,
@@ -86,7 +88,9 @@ module rds_trap (
   // Halt state and trap registers of each queue
   reg [QUEUES-1:0] halting_reg;
   reg [QUEUES-1:0] halting_next;
-  (* keep *) reg [QUEUES-1:0] halting_copy_reg;
+  (* keep *) reg [QUEUES-1:0] halting_pick_reg;
+  (* keep *) reg [QUEUES-1:0] halting_squash_reg;
+  (* keep *) reg [QUEUES-1:0] halting_start_reg;
   reg [QUEUES-1:0] halted_reg;
   reg [QUEUES-1:0] halted_next;
   reg [QUEUES*IDX_W-1:0] squash_from_reg;
@@ -332,33 +336,37 @@ module rds_trap (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      halt_reg         <= {QUEUES{1'b0}};
-      stat_traps_reg   <= {DATA_W{1'b0}};
-      halting_reg      <= {QUEUES{1'b0}};
-      halting_copy_reg <= {QUEUES{1'b0}};
-      halted_reg       <= {QUEUES{1'b0}};
-      squash_from_reg  <= {(QUEUES * IDX_W) {1'b0}};
-      cause_reg        <= {(QUEUES * CAUSE_W) {1'b0}};
-      last_ok_reg      <= {QUEUES{1'b0}};
-      failed_reg       <= {QUEUES{1'b0}};
-      index_reg        <= {(QUEUES * IDX_W) {1'b0}};
-      last_d_reg       <= {(QUEUES * DIAG_W) {1'b0}};
-      seq_reg          <= {(QUEUES * IDX_W) {1'b0}};
-      score_reg        <= {(QUEUES * SCORE_W) {1'b0}};
+      halt_reg           <= {QUEUES{1'b0}};
+      stat_traps_reg     <= {DATA_W{1'b0}};
+      halting_reg        <= {QUEUES{1'b0}};
+      halting_pick_reg   <= {QUEUES{1'b0}};
+      halting_squash_reg <= {QUEUES{1'b0}};
+      halting_start_reg  <= {QUEUES{1'b0}};
+      halted_reg         <= {QUEUES{1'b0}};
+      squash_from_reg    <= {(QUEUES * IDX_W) {1'b0}};
+      cause_reg          <= {(QUEUES * CAUSE_W) {1'b0}};
+      last_ok_reg        <= {QUEUES{1'b0}};
+      failed_reg         <= {QUEUES{1'b0}};
+      index_reg          <= {(QUEUES * IDX_W) {1'b0}};
+      last_d_reg         <= {(QUEUES * DIAG_W) {1'b0}};
+      seq_reg            <= {(QUEUES * IDX_W) {1'b0}};
+      score_reg          <= {(QUEUES * SCORE_W) {1'b0}};
     end else begin
-      halt_reg         <= halt;
-      stat_traps_reg   <= stat_traps_next;
-      halting_reg      <= halting_next;
-      halting_copy_reg <= halting_next;
-      halted_reg       <= halted_next;
-      squash_from_reg  <= squash_from_next;
-      cause_reg        <= cause_next;
-      last_ok_reg      <= last_ok_next;
-      failed_reg       <= failed_next;
-      index_reg        <= index_next;
-      last_d_reg       <= last_d_next;
-      seq_reg          <= seq_next;
-      score_reg        <= score_next;
+      halt_reg           <= halt;
+      stat_traps_reg     <= stat_traps_next;
+      halting_reg        <= halting_next;
+      halting_pick_reg   <= halting_next;
+      halting_squash_reg <= halting_next;
+      halting_start_reg  <= halting_next;
+      halted_reg         <= halted_next;
+      squash_from_reg    <= squash_from_next;
+      cause_reg          <= cause_next;
+      last_ok_reg        <= last_ok_next;
+      failed_reg         <= failed_next;
+      index_reg          <= index_next;
+      last_d_reg         <= last_d_next;
+      seq_reg            <= seq_next;
+      score_reg          <= score_next;
     end
   end
 
@@ -383,14 +391,18 @@ module rds_trap (
   // Outputs
   // A halt always loads index_reg and squash_from_reg with its index and
   // squash start, so they serve as the halt's index and sequence number.
-  // Each queue takes a second copy of its halting bit for its start compare
-  // and squash-back, since one register drove over 40 loads there. The copy
-  // carries keep, so that synthesis does not join it with the first.
+  // Each queue reads its halting bit from four registers loaded alike, one
+  // each for its state and commands, its pick eligibility, its squash outputs,
+  // and its start compare with the squash verdicts. That keeps the load small
+  // at the head of the paths through the pick. The copies carry keep, so that
+  // synthesis does not join them.
   assign halt_o = halt_reg;
   assign halt_index_o = index_reg;
   assign halt_seq_o = squash_from_reg;
   assign halting_o = halting_reg;
-  assign halting_copy_o = halting_copy_reg;
+  assign halting_pick_o = halting_pick_reg;
+  assign halting_squash_o = halting_squash_reg;
+  assign halting_start_o = halting_start_reg;
   assign halted_o = halted_reg;
   assign halt_squash_seq_o = squash_from_reg;
   assign irq_o = leave | record_failed;

@@ -268,7 +268,9 @@ module rds_qmgr_queue_chk (
     input logic                         early_valid_reg,
     input logic [       `RDS_IDX_W-1:0] early_seq_reg,
     input logic                         halting_i,
-    input logic                         halting_copy_i,
+    input logic                         halting_pick_i,
+    input logic                         halting_squash_i,
+    input logic                         halting_start_i,
     input logic                         halt_i,
     input logic [       `RDS_IDX_W-1:0] halt_index_i,
     input logic [       `RDS_IDX_W-1:0] halt_seq_i,
@@ -372,10 +374,12 @@ module rds_qmgr_queue_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       rst_n && halt_i && back_reg && back_count_next == '0);
 
-  // Both copies of halting agree
-  a_halting_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> halting_copy_i == halting_i)
-  else $error("rds_qmgr: the two copies of halting differ");
+  // Every copy of halting agrees
+  a_halting_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> halting_pick_i == halting_i && halting_squash_i == halting_i &&
+      halting_start_i == halting_i)
+  else $error("rds_qmgr: the copies of halting differ");
 
   // Outside a squash, the jobs that have not started are the youngest in flight
   a_start_behind_fetch :
@@ -457,32 +461,34 @@ bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
 );
 
 bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pick_i         (pick_i),
-    .eligible_o     (eligible_o),
-    .done_valid_i   (done_valid_i),
-    .done_seq_i     (done_seq_i),
-    .done_err_i     (done_err_i),
-    .done_trap_i    (done_trap_i),
-    .visible_o      (visible_o),
-    .irq_clear_o    (irq_clear_o),
-    .cpl_prod_reg   (cpl_prod_reg),
-    .squash_seq_reg (squash_seq),
-    .squashing      (squashing),
-    .back_reg       (back_reg),
-    .back_count_reg (back_count_reg),
-    .fetch_seq_reg  (fetch_seq_reg),
-    .start_seq_reg  (start_seq_reg),
-    .flight_reg     (flight_reg),
-    .state_reg      (state_shown),
-    .early_valid_reg(early_valid_reg),
-    .early_seq_reg  (early_seq_reg),
-    .halting_i      (halting_i),
-    .halting_copy_i (halting_copy_i),
-    .halt_i         (halt_i),
-    .halt_index_i   (halt_index_i),
-    .halt_seq_i     (halt_seq_i),
-    .fetch_index_reg(fetch_index_reg),
-    .back_count_next(back_count_next)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pick_i          (pick_i),
+    .eligible_o      (eligible_o),
+    .done_valid_i    (done_valid_i),
+    .done_seq_i      (done_seq_i),
+    .done_err_i      (done_err_i),
+    .done_trap_i     (done_trap_i),
+    .visible_o       (visible_o),
+    .irq_clear_o     (irq_clear_o),
+    .cpl_prod_reg    (cpl_prod_reg),
+    .squash_seq_reg  (squash_seq),
+    .squashing       (squashing),
+    .back_reg        (back_reg),
+    .back_count_reg  (back_count_reg),
+    .fetch_seq_reg   (fetch_seq_reg),
+    .start_seq_reg   (start_seq_reg),
+    .flight_reg      (flight_reg),
+    .state_reg       (state_shown),
+    .early_valid_reg (early_valid_reg),
+    .early_seq_reg   (early_seq_reg),
+    .halting_i       (halting_i),
+    .halting_pick_i  (halting_pick_i),
+    .halting_squash_i(halting_squash_i),
+    .halting_start_i (halting_start_i),
+    .halt_i          (halt_i),
+    .halt_index_i    (halt_index_i),
+    .halt_seq_i      (halt_seq_i),
+    .fetch_index_reg (fetch_index_reg),
+    .back_count_next (back_count_next)
 );

@@ -77,7 +77,9 @@ module rds_completion_order_prop (
   logic [QUEUES*IDX_W-1:0] halt_index;
   logic [QUEUES*IDX_W-1:0] halt_seq;
   logic [QUEUES-1:0] halting;
-  logic [QUEUES-1:0] halting_copy;
+  logic [QUEUES-1:0] halting_pick;
+  logic [QUEUES-1:0] halting_squash;
+  logic [QUEUES-1:0] halting_start;
   logic [QUEUES-1:0] halted;
   logic [QUEUES*IDX_W-1:0] halt_squash_seq;
   logic [QUEUES-1:0] trap_irq;
@@ -118,7 +120,9 @@ module rds_completion_order_prop (
       .halt_index_i     (halt_index[IDX_W-1:0]),
       .halt_seq_i       (halt_seq[IDX_W-1:0]),
       .halting_i        (halting[0]),
-      .halting_copy_i   (halting_copy[0]),
+      .halting_pick_i   (halting_pick[0]),
+      .halting_squash_i (halting_squash[0]),
+      .halting_start_i  (halting_start[0]),
       .halted_i         (halted[0]),
       .halt_squash_seq_i(halt_squash_seq[IDX_W-1:0]),
       .trap_info_i      (trap_info[DATA_W-1:0]),
@@ -202,7 +206,9 @@ module rds_completion_order_prop (
       .halt_index_o     (halt_index),
       .halt_seq_o       (halt_seq),
       .halting_o        (halting),
-      .halting_copy_o   (halting_copy),
+      .halting_pick_o   (halting_pick),
+      .halting_squash_o (halting_squash),
+      .halting_start_o  (halting_start),
       .halted_o         (halted),
       .halt_squash_seq_o(halt_squash_seq),
       .irq_o            (trap_irq),

@@ -90,7 +90,9 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES*IDX_W-1:0] halt_index;
   logic [QUEUES*IDX_W-1:0] halt_seq;
   logic [QUEUES-1:0] halting;
-  logic [QUEUES-1:0] halting_copy;
+  logic [QUEUES-1:0] halting_pick;
+  logic [QUEUES-1:0] halting_squash;
+  logic [QUEUES-1:0] halting_start;
   logic [QUEUES-1:0] halted;
   logic [QUEUES*IDX_W-1:0] halt_squash_seq;
   logic [QUEUES-1:0] queue_busy;
@@ -188,7 +190,9 @@ module rds_reconf_dispatch_prop #(
       .halt_index_i     (halt_index),
       .halt_seq_i       (halt_seq),
       .halting_i        (halting),
-      .halting_copy_i   (halting_copy),
+      .halting_pick_i   (halting_pick),
+      .halting_squash_i (halting_squash),
+      .halting_start_i  (halting_start),
       .halted_i         (halted),
       .halt_squash_seq_i(halt_squash_seq),
       .trap_irq_i       ({QUEUES{1'b0}}),
@@ -252,7 +256,9 @@ module rds_reconf_dispatch_prop #(
         .halt_index_o     (halt_index),
         .halt_seq_o       (halt_seq),
         .halting_o        (halting),
-        .halting_copy_o   (halting_copy),
+        .halting_pick_o   (halting_pick),
+        .halting_squash_o (halting_squash),
+        .halting_start_o  (halting_start),
         .halted_o         (halted),
         .halt_squash_seq_o(halt_squash_seq),
         .irq_o            (unused_trap_irq),
@@ -266,7 +272,9 @@ module rds_reconf_dispatch_prop #(
     assign halt_index = '0;
     assign halt_seq = '0;
     assign halting = '0;
-    assign halting_copy = '0;
+    assign halting_pick = '0;
+    assign halting_squash = '0;
+    assign halting_start = '0;
     assign halted = '0;
     assign halt_squash_seq = '0;
   end
