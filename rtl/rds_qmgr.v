@@ -74,6 +74,7 @@ module rds_qmgr (
     input  wire [       `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] halting_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] halting_pick_i,
+    input  wire [                  `RDS_NUM_QUEUES-1:0] halting_drop_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] halting_squash_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] halting_start_i,
     input  wire [                  `RDS_NUM_QUEUES-1:0] halted_i,
@@ -138,6 +139,8 @@ module rds_qmgr (
   wire [QUEUES-1:0] steer_pending;
 
   wire [QUEUES-1:0] eligible;
+  wire [QUEUES-1:0] pick_squash;
+  wire [QUEUES*IDX_W-1:0] pick_squash_seq;
   wire [QUEUES-1:0] fits;
   wire [QUEUES*2-1:0] queue_leader;
   wire [QUEUES*IDX_W-1:0] fetch_index;
@@ -349,6 +352,7 @@ module rds_qmgr (
           .halt_seq_i       (halt_seq_i[q*IDX_W+:IDX_W]),
           .halting_i        (halting_i[q]),
           .halting_pick_i   (halting_pick_i[q]),
+          .halting_drop_i   (halting_drop_i[q]),
           .halting_squash_i (halting_squash_i[q]),
           .halting_start_i  (halting_start_i[q]),
           .halted_i         (halted_i[q]),
@@ -368,6 +372,8 @@ module rds_qmgr (
           .cpl_prod_o       (cpl_prod_o[q*IDX_W+:IDX_W]),
           .squash_o         (squash_o[q]),
           .squash_seq_o     (squash_seq_o[q*IDX_W+:IDX_W]),
+          .pick_squash_o    (pick_squash[q]),
+          .pick_squash_seq_o(pick_squash_seq[q*IDX_W+:IDX_W]),
           .busy_o           (queue_busy[q]),
           .record_wait_o    (record_wait_o[q]),
           .release_o        (release_o[q]),
@@ -391,8 +397,8 @@ module rds_qmgr (
       .fetch_seq_i   (fetch_seq),
       .desc_base_i   (desc_base),
       .desc_slot_i   (desc_slot),
-      .squash_i      (squash_o),
-      .squash_seq_i  (squash_seq_o),
+      .squash_i      (pick_squash),
+      .squash_seq_i  (pick_squash_seq),
       .pick_o        (pick),
       .req_valid_o   (req_valid_o),
       .req_ready_i   (req_ready_i),

@@ -36,6 +36,7 @@ module rds_qmgr_queue #(
     input  wire [       `RDS_IDX_W-1:0] halt_seq_i,
     input  wire                         halting_i,
     input  wire                         halting_pick_i,
+    input  wire                         halting_drop_i,
     input  wire                         halting_squash_i,
     input  wire                         halting_start_i,
     input  wire                         halted_i,
@@ -55,6 +56,8 @@ module rds_qmgr_queue #(
     output wire [       `RDS_IDX_W-1:0] cpl_prod_o,
     output wire                         squash_o,
     output wire [       `RDS_IDX_W-1:0] squash_seq_o,
+    output wire                         pick_squash_o,
+    output wire [       `RDS_IDX_W-1:0] pick_squash_seq_o,
     output wire                         busy_o,
     output wire                         record_wait_o,
     output wire                         release_o,
@@ -141,12 +144,15 @@ module rds_qmgr_queue #(
   // A halt squashes until the queue is empty, a squash-back until its own
   // jobs have left. Each sequence number is compared with both squash
   // starts, and halting picks the result last, because it arrives late from
-  // the trap unit. The pick eligibility, the squash outputs and the verdicts
-  // each read a copy of halting of their own, which keeps the load of every
-  // copy small.
+  // the trap unit. The pick eligibility, the two squash outputs and the
+  // verdicts each read a copy of halting of their own, which keeps the load of
+  // every copy small. The pick unit reads a squash output of its own, equal to
+  // the other, so that the wide squash nets of the feeders stay off its paths.
   wire held = halting_i || halted_i;
   wire squashing = halting_squash_i || back_reg;
   wire [IDX_W-1:0] squash_seq = halting_squash_i ? halt_squash_seq_i : back_seq_reg;
+  wire pick_squashing = halting_drop_i || back_reg;
+  wire [IDX_W-1:0] pick_squash_seq = halting_drop_i ? halt_squash_seq_i : back_seq_reg;
   wire [IDX_W-1:0] done_from_halt = done_seq_i - halt_squash_seq_i;
   wire [IDX_W-1:0] done_from_back = done_seq_i - back_seq_reg;
   wire [IDX_W-1:0] disp_from_halt = disp_seq_i - halt_squash_seq_i;
@@ -609,23 +615,25 @@ module rds_qmgr_queue #(
   end
 
   // Outputs
-  assign fits_o        = fits_reg;
-  assign leader_o      = leader_reg;
-  assign fetch_index_o = fetch_index_reg;
-  assign fetch_seq_o   = fetch_seq_reg;
-  assign desc_base_o   = desc_base_reg;
-  assign desc_slot_o   = fetch_index_reg & ~({IDX_W{1'b1}} << desc_size_reg);
-  assign cpl_base_o    = cpl_base_reg;
-  assign cpl_size_o    = cpl_size_reg;
-  assign cpl_prod_o    = cpl_prod_reg;
-  assign squash_o      = squashing;
-  assign squash_seq_o  = squash_seq;
-  assign busy_o        = !empty;
-  assign record_wait_o = early_valid_reg;
-  assign release_o     = release_cmd;
-  assign visible_o     = advance;
-  assign irq_set_o     = coalesce_fire;
-  assign irq_clear_o   = reset_cmd;
-  assign ignored_o     = ignored_pulse;
+  assign fits_o            = fits_reg;
+  assign leader_o          = leader_reg;
+  assign fetch_index_o     = fetch_index_reg;
+  assign fetch_seq_o       = fetch_seq_reg;
+  assign desc_base_o       = desc_base_reg;
+  assign desc_slot_o       = fetch_index_reg & ~({IDX_W{1'b1}} << desc_size_reg);
+  assign cpl_base_o        = cpl_base_reg;
+  assign cpl_size_o        = cpl_size_reg;
+  assign cpl_prod_o        = cpl_prod_reg;
+  assign squash_o          = squashing;
+  assign squash_seq_o      = squash_seq;
+  assign pick_squash_o     = pick_squashing;
+  assign pick_squash_seq_o = pick_squash_seq;
+  assign busy_o            = !empty;
+  assign record_wait_o     = early_valid_reg;
+  assign release_o         = release_cmd;
+  assign visible_o         = advance;
+  assign irq_set_o         = coalesce_fire;
+  assign irq_clear_o       = reset_cmd;
+  assign ignored_o         = ignored_pulse;
 
 endmodule

@@ -250,6 +250,7 @@ module rds_top (
   wire [QUEUES*IDX_W-1:0] halt_seq;
   wire [QUEUES-1:0] halting;
   wire [QUEUES-1:0] halting_pick;
+  wire [QUEUES-1:0] halting_drop;
   wire [QUEUES-1:0] halting_squash;
   wire [QUEUES-1:0] halting_start;
   wire [QUEUES-1:0] halted;
@@ -327,6 +328,7 @@ module rds_top (
       .halt_seq_i      (halt_seq),
       .halting_i       (halting),
       .halting_pick_i  (halting_pick),
+      .halting_drop_i  (halting_drop),
       .halting_squash_i(halting_squash),
       .halting_start_i (halting_start),
       .halted_i        (halted),
@@ -394,6 +396,7 @@ module rds_top (
       .halt_seq_o       (halt_seq),
       .halting_o        (halting),
       .halting_pick_o   (halting_pick),
+      .halting_drop_o   (halting_drop),
       .halting_squash_o (halting_squash),
       .halting_start_o  (halting_start),
       .halted_o         (halted),

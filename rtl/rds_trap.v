@@ -49,6 +49,7 @@ module rds_trap (
     output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_seq_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_pick_o,
+    output wire [                 `RDS_NUM_QUEUES-1:0] halting_drop_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_squash_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_start_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halted_o,
@@ -89,6 +90,7 @@ module rds_trap (
   reg [QUEUES-1:0] halting_reg;
   reg [QUEUES-1:0] halting_next;
   (* keep *) reg [QUEUES-1:0] halting_pick_reg;
+  (* keep *) reg [QUEUES-1:0] halting_drop_reg;
   (* keep *) reg [QUEUES-1:0] halting_squash_reg;
   (* keep *) reg [QUEUES-1:0] halting_start_reg;
   reg [QUEUES-1:0] halted_reg;
@@ -340,6 +342,7 @@ module rds_trap (
       stat_traps_reg     <= {DATA_W{1'b0}};
       halting_reg        <= {QUEUES{1'b0}};
       halting_pick_reg   <= {QUEUES{1'b0}};
+      halting_drop_reg   <= {QUEUES{1'b0}};
       halting_squash_reg <= {QUEUES{1'b0}};
       halting_start_reg  <= {QUEUES{1'b0}};
       halted_reg         <= {QUEUES{1'b0}};
@@ -356,6 +359,7 @@ module rds_trap (
       stat_traps_reg     <= stat_traps_next;
       halting_reg        <= halting_next;
       halting_pick_reg   <= halting_next;
+      halting_drop_reg   <= halting_next;
       halting_squash_reg <= halting_next;
       halting_start_reg  <= halting_next;
       halted_reg         <= halted_next;
@@ -391,16 +395,18 @@ module rds_trap (
   // Outputs
   // A halt always loads index_reg and squash_from_reg with its index and
   // squash start, so they serve as the halt's index and sequence number.
-  // Each queue reads its halting bit from four registers loaded alike, one
-  // each for its state and commands, its pick eligibility, its squash outputs,
-  // and its start compare with the squash verdicts. That keeps the load small
-  // at the head of the paths through the pick. The copies carry keep, so that
-  // synthesis does not join them.
+  // Each queue reads its halting bit from five registers loaded alike, one
+  // each for its state and commands, its pick eligibility, the squash that the
+  // pick unit reads, the squash that the other units read, and its start
+  // compare and squash verdicts. That keeps the load small at the head of the
+  // paths through the pick. The copies carry keep, so that synthesis does not
+  // join them.
   assign halt_o = halt_reg;
   assign halt_index_o = index_reg;
   assign halt_seq_o = squash_from_reg;
   assign halting_o = halting_reg;
   assign halting_pick_o = halting_pick_reg;
+  assign halting_drop_o = halting_drop_reg;
   assign halting_squash_o = halting_squash_reg;
   assign halting_start_o = halting_start_reg;
   assign halted_o = halted_reg;

@@ -259,6 +259,8 @@ module rds_qmgr_queue_chk (
     input logic [       `RDS_IDX_W-1:0] cpl_prod_reg,
     input logic [       `RDS_IDX_W-1:0] squash_seq_reg,
     input logic                         squashing,
+    input logic                         pick_squash_o,
+    input logic [       `RDS_IDX_W-1:0] pick_squash_seq_o,
     input logic                         back_reg,
     input logic [                  4:0] back_count_reg,
     input logic [       `RDS_IDX_W-1:0] fetch_seq_reg,
@@ -269,6 +271,7 @@ module rds_qmgr_queue_chk (
     input logic [       `RDS_IDX_W-1:0] early_seq_reg,
     input logic                         halting_i,
     input logic                         halting_pick_i,
+    input logic                         halting_drop_i,
     input logic                         halting_squash_i,
     input logic                         halting_start_i,
     input logic                         halt_i,
@@ -377,9 +380,15 @@ module rds_qmgr_queue_chk (
   // Every copy of halting agrees
   a_halting_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> halting_pick_i == halting_i && halting_squash_i == halting_i &&
-      halting_start_i == halting_i)
+      rst_n |-> halting_pick_i == halting_i && halting_drop_i == halting_i &&
+      halting_squash_i == halting_i && halting_start_i == halting_i)
   else $error("rds_qmgr: the copies of halting differ");
+
+  // The pick unit's squash output equals the other
+  a_pick_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> pick_squash_o == squashing && pick_squash_seq_o == squash_seq_reg)
+  else $error("rds_qmgr: the squash output of the pick unit differs from the other");
 
   // Outside a squash, the jobs that have not started are the youngest in flight
   a_start_behind_fetch :
@@ -461,34 +470,37 @@ bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
 );
 
 bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .pick_i          (pick_i),
-    .eligible_o      (eligible_o),
-    .done_valid_i    (done_valid_i),
-    .done_seq_i      (done_seq_i),
-    .done_err_i      (done_err_i),
-    .done_trap_i     (done_trap_i),
-    .visible_o       (visible_o),
-    .irq_clear_o     (irq_clear_o),
-    .cpl_prod_reg    (cpl_prod_reg),
-    .squash_seq_reg  (squash_seq),
-    .squashing       (squashing),
-    .back_reg        (back_reg),
-    .back_count_reg  (back_count_reg),
-    .fetch_seq_reg   (fetch_seq_reg),
-    .start_seq_reg   (start_seq_reg),
-    .flight_reg      (flight_reg),
-    .state_reg       (state_shown),
-    .early_valid_reg (early_valid_reg),
-    .early_seq_reg   (early_seq_reg),
-    .halting_i       (halting_i),
-    .halting_pick_i  (halting_pick_i),
-    .halting_squash_i(halting_squash_i),
-    .halting_start_i (halting_start_i),
-    .halt_i          (halt_i),
-    .halt_index_i    (halt_index_i),
-    .halt_seq_i      (halt_seq_i),
-    .fetch_index_reg (fetch_index_reg),
-    .back_count_next (back_count_next)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pick_i           (pick_i),
+    .eligible_o       (eligible_o),
+    .done_valid_i     (done_valid_i),
+    .done_seq_i       (done_seq_i),
+    .done_err_i       (done_err_i),
+    .done_trap_i      (done_trap_i),
+    .visible_o        (visible_o),
+    .irq_clear_o      (irq_clear_o),
+    .cpl_prod_reg     (cpl_prod_reg),
+    .squash_seq_reg   (squash_seq),
+    .squashing        (squashing),
+    .pick_squash_o    (pick_squash_o),
+    .pick_squash_seq_o(pick_squash_seq_o),
+    .back_reg         (back_reg),
+    .back_count_reg   (back_count_reg),
+    .fetch_seq_reg    (fetch_seq_reg),
+    .start_seq_reg    (start_seq_reg),
+    .flight_reg       (flight_reg),
+    .state_reg        (state_shown),
+    .early_valid_reg  (early_valid_reg),
+    .early_seq_reg    (early_seq_reg),
+    .halting_i        (halting_i),
+    .halting_pick_i   (halting_pick_i),
+    .halting_drop_i   (halting_drop_i),
+    .halting_squash_i (halting_squash_i),
+    .halting_start_i  (halting_start_i),
+    .halt_i           (halt_i),
+    .halt_index_i     (halt_index_i),
+    .halt_seq_i       (halt_seq_i),
+    .fetch_index_reg  (fetch_index_reg),
+    .back_count_next  (back_count_next)
 );

@@ -64,6 +64,8 @@ module rds_completion_order_prop (
   logic [IDX_W-1:0] cpl_prod_o;
   logic squash_o;
   logic [IDX_W-1:0] squash_seq_o;
+  logic pick_squash_o;
+  logic [IDX_W-1:0] pick_squash_seq_o;
   logic busy_o;
   logic record_wait_o;
   logic release_o;
@@ -78,6 +80,7 @@ module rds_completion_order_prop (
   logic [QUEUES*IDX_W-1:0] halt_seq;
   logic [QUEUES-1:0] halting;
   logic [QUEUES-1:0] halting_pick;
+  logic [QUEUES-1:0] halting_drop;
   logic [QUEUES-1:0] halting_squash;
   logic [QUEUES-1:0] halting_start;
   logic [QUEUES-1:0] halted;
@@ -121,6 +124,7 @@ module rds_completion_order_prop (
       .halt_seq_i       (halt_seq[IDX_W-1:0]),
       .halting_i        (halting[0]),
       .halting_pick_i   (halting_pick[0]),
+      .halting_drop_i   (halting_drop[0]),
       .halting_squash_i (halting_squash[0]),
       .halting_start_i  (halting_start[0]),
       .halted_i         (halted[0]),
@@ -139,6 +143,8 @@ module rds_completion_order_prop (
       .cpl_prod_o       (cpl_prod_o),
       .squash_o         (squash_o),
       .squash_seq_o     (squash_seq_o),
+      .pick_squash_o    (pick_squash_o),
+      .pick_squash_seq_o(pick_squash_seq_o),
       .busy_o           (busy_o),
       .record_wait_o    (record_wait_o),
       .release_o        (release_o),
@@ -207,6 +213,7 @@ module rds_completion_order_prop (
       .halt_seq_o       (halt_seq),
       .halting_o        (halting),
       .halting_pick_o   (halting_pick),
+      .halting_drop_o   (halting_drop),
       .halting_squash_o (halting_squash),
       .halting_start_o  (halting_start),
       .halted_o         (halted),

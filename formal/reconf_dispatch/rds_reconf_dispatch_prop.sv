@@ -91,6 +91,7 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES*IDX_W-1:0] halt_seq;
   logic [QUEUES-1:0] halting;
   logic [QUEUES-1:0] halting_pick;
+  logic [QUEUES-1:0] halting_drop;
   logic [QUEUES-1:0] halting_squash;
   logic [QUEUES-1:0] halting_start;
   logic [QUEUES-1:0] halted;
@@ -191,6 +192,7 @@ module rds_reconf_dispatch_prop #(
       .halt_seq_i       (halt_seq),
       .halting_i        (halting),
       .halting_pick_i   (halting_pick),
+      .halting_drop_i   (halting_drop),
       .halting_squash_i (halting_squash),
       .halting_start_i  (halting_start),
       .halted_i         (halted),
@@ -257,6 +259,7 @@ module rds_reconf_dispatch_prop #(
         .halt_seq_o       (halt_seq),
         .halting_o        (halting),
         .halting_pick_o   (halting_pick),
+        .halting_drop_o   (halting_drop),
         .halting_squash_o (halting_squash),
         .halting_start_o  (halting_start),
         .halted_o         (halted),
@@ -273,6 +276,7 @@ module rds_reconf_dispatch_prop #(
     assign halt_seq = '0;
     assign halting = '0;
     assign halting_pick = '0;
+    assign halting_drop = '0;
     assign halting_squash = '0;
     assign halting_start = '0;
     assign halted = '0;
