@@ -747,7 +747,7 @@ source before they are judged.
 
 The figures below come from ``.ci/run`` on a clean clone of this version,
 in which every ``sim`` and ``c`` test passed in the engines it names and the
-88 ``sim`` tests, all of which run in Verilator, wrote counts (the C
+127 ``sim`` tests, all of which run in Verilator, wrote counts (the C
 tests have none).
 
 .. list-table::
@@ -758,16 +758,17 @@ tests have none).
      - Measured
      - Target
    * - line coverage of ``rtl/``
-     - 99.3% (401 of 404)
+     - 99.5% (563 of 566)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.3% (1,166 of 1,186)
+     - 98.6% (1,447 of 1,468)
      - 90%
    * - bins of the core testbench's covergroup
      - 19 of 19
      - none
    * - ``cover property`` statements of the bound checkers
-     - 66 of 66
+     - 91 of 97 (the six missed are named under Known issues of the
+       Roadstead-SWA overview)
      - none
 
 The ``top_close`` tests reach the four cover properties that earlier runs
@@ -776,8 +777,9 @@ missed: ``c_traps_together`` and ``c_two_commits``
 ``top_close_two_commits``, ``c_withdraw`` (``rds_tbpack_chk``) in
 ``top_close_record_withdraw``, and ``c_record_drop`` (``rds_wrback_chk``)
 in ``top_close_record_drop_slow``. The lines and branches missed are in
-``rds_feeder_dispatch``, ``rds_feeder_stream``, ``rds_profile``,
-``rds_qmgr_queue``, ``rds_tbpack`` and ``rds_wrback_cpl``, and
+``rds_feeder_dispatch``, ``rds_feeder_stream``, ``rds_feeder_verdicts``,
+``rds_prefilter_runs``, ``rds_profile``, ``rds_qmgr_queue``,
+``rds_qmgr_regs``, ``rds_tbeng`` and ``rds_tbpack``, and
 ``build/coverage/annotated`` marks each. No RTL is excluded.
 ``dv/tests/coverage.vlt`` leaves out only ``dv/`` and the std package that
 Verilator adds.
@@ -831,6 +833,14 @@ cores, and could not have ended within 120 minutes on 2.
      - Wall-clock time
      - CPU time
      - Checks
+   * - 8 cores, commit "Give the pick unit a squash output of its own,
+       from a fifth copy of halting, so that the feeders' wide squash nets
+       stay off its paths", while equivalence runs of the block shared the
+       machine
+     - 24 min 48 s
+     - 92 min in the runner's table of times, which leaves out lint, the
+       design check and the mutants
+     - 266 passed, 0 failed
    * - 8 cores, commit "Point mutant m058 at the line of its text, which
        the verdict list's new lines moved below a second copy of the same
        text", while synthesis, equivalence and gate-level runs of the block
@@ -875,7 +885,8 @@ run alone would be. The CPU time of those runs is the user and system time
 that ``time`` gave around ``.ci/run``. The 2-core run of the screening
 version was stopped before its end, so its time is not known, and the
 version with the repairs of record order, slot handover and dispatch
-validation was run on 8 cores only. The CPU time of the
+validation and the version with the copies of halting were run on 8 cores
+only. The CPU time of the
 8-core run rose from 115 to 168 minutes with the screening tests, the
 prefilter and the tile (the latter figure taken beside the 2-core run), and
 at the 2-core run's earlier rate of about 0.44 minutes of wall
@@ -1717,17 +1728,20 @@ Design                 Job                     Cells      Time      Open values
 ``rds_chain_array``    ``rds_chain_array``     99,499     35 s      none
 =====================  ======================  =========  ========  ============
 
-On the netlist of the version with the repairs of record order, slot
-handover and dispatch validation (``make gates-netlist DESIGN=rds_top``,
--190.5 ps, 2,254,006 cells), the ten unit jobs of ``rds_top`` exited with 0,
-and the top job, which holds the four feeders with their prefilters
-(387,377 cells), exited with 2 after 2,402 s, so that netlist is not proved
-equal to its RTL. Its hint asked for the reset to be named. One run of that
-job by hand, with the mode set to reset and ``rst_n`` held low for 2 cycles,
-ended NOT-EQUIVALENT after 18 minutes at the queue manager's box input
-``disp_cause_i[11]`` in frame 1. The difference was not analysed. ``make gates DESIGN=rds_top`` passed all four tests on that netlist:
-``gates_xstart`` in 8.0 s, ``gates_top_one_queue`` in 62.0 s,
-``gates_top_tb_directed`` in 100.1 s and ``gates_top_reset_mid_tb`` in 72.0 s.
+On the netlist of this version, with five copies of the trap unit's halting
+bit (``make gates-netlist DESIGN=rds_top``, -156.9 ps, 2,287,577 cells), the
+ten unit jobs of ``rds_top`` exited with 0 (``rds_qmgr`` in 29 s with 57,646
+cells, ``rds_trap`` in 9 s with 22,385), and the top job, which holds the
+four feeders with their prefilters (387,408 cells), exited with 2 after
+1,681 s, so that netlist is not proved equal to its RTL. Its hint asked for
+the reset to be named. One run of that job by hand, with the mode set to
+reset and ``rst_n`` held low for 2 cycles, ended NOT-EQUIVALENT after 17
+minutes at the queue manager's box input ``disp_cause_i[11]`` in frame 1, as
+the same runs did on the two versions before it. The difference was not
+analysed. ``make gates DESIGN=rds_top`` passed all four tests on that
+netlist, run two at a time beside other jobs: ``gates_xstart`` in 54.0 s,
+``gates_top_one_queue`` in 148.1 s, ``gates_top_tb_directed`` in 198.1 s and
+``gates_top_reset_mid_tb`` in 154.1 s.
 
 A job of the whole synthesized netlist of ``rds_chain_array`` gave no answer.
 That netlist (488,140 cells) came from an earlier synthesis run than the one
@@ -1837,10 +1851,10 @@ models and no timing, from unknown register values:
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
 
 The synthesized netlist of the block layout, with the synthesized netlist of the tile's layout in
-place of its four black boxes (``HARD_NETLISTS``), passed all four tests, run two at a time, in 4
-minutes 46 seconds: ``gates_xstart`` in 48.1 s, ``gates_top_one_queue`` in 129.0 s,
-``gates_top_tb_directed`` in 161.1 s and ``gates_top_reset_mid_tb`` in 152.1 s. It was of the RTL
-before the last trap unit and queue changes, and no routed netlist has run yet.
+place of its four black boxes (``HARD_NETLISTS``), passed all four tests, run two at a time, in 2
+minutes 36 seconds: ``gates_xstart`` in 13.5 s, ``gates_top_one_queue`` in 69.6 s,
+``gates_top_tb_directed`` in 100.6 s and ``gates_top_reset_mid_tb`` in 83.6 s. It was of this
+version, from the synthesis step that misses the clock, and no routed netlist has run yet.
 
 ``make gates DESIGN=rds_top`` ran the four tests two at a time on a netlist
 of the release RTL from ``make gates-netlist DESIGN=rds_top``, and all
