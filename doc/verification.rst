@@ -841,6 +841,13 @@ cores, and could not have ended within 120 minutes on 2.
      - 92 min in the runner's table of times, which leaves out lint, the
        design check and the mutants
      - 266 passed, 0 failed
+   * - 2 cores (``taskset -c 0,1``), commit "Give this version's
+       synthesis, block layout synthesis, equivalence, gate-level and
+       continuous integration results", with the other runs of the
+       machine moved to the other six cores
+     - 75 min 16 s
+     - not measured
+     - 266 passed, 0 failed
    * - 8 cores, commit "Point mutant m058 at the line of its text, which
        the verdict list's new lines moved below a second copy of the same
        text", while synthesis, equivalence and gate-level runs of the block
@@ -885,8 +892,8 @@ run alone would be. The CPU time of those runs is the user and system time
 that ``time`` gave around ``.ci/run``. The 2-core run of the screening
 version was stopped before its end, so its time is not known, and the
 version with the repairs of record order, slot handover and dispatch
-validation and the version with the copies of halting were run on 8 cores
-only. The CPU time of the
+validation was run on 8 cores only. The version with the copies of halting
+ran on 2 cores in 75 minutes 16 seconds, after its 8-core run. The CPU time of the
 8-core run rose from 115 to 168 minutes with the screening tests, the
 prefilter and the tile (the latter figure taken beside the 2-core run), and
 at the 2-core run's earlier rate of about 0.44 minutes of wall
