@@ -26,8 +26,8 @@ Target                 What it does
                        undriven or multiply driven net
 ``make synth``         synthesis of ``TOP`` (default ``rds_pe``) at the slow corner, with its worst
                        slack, cell count and worst paths
-``make pnr``           synthesis and layout of ``DESIGN`` (``rds_chain_array``, ``rds_array`` or
-                       ``rds_top``, which places the abstract of ``rds_array``) on ASAP7, outside
+``make pnr``           synthesis and layout of ``DESIGN`` (``rds_chain_array``, ``rds_tile`` or
+                       ``rds_top``, which places the abstract of ``rds_tile``) on ASAP7, outside
                        continuous integration, with its slack at both corners, unrouted nets and
                        DRC count
 ``make pnr-report``    the figures of all three layouts, read again from their folders
