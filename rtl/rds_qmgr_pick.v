@@ -14,8 +14,10 @@ module rds_qmgr_pick (
     input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] fetch_seq_i,
     input  wire [`RDS_NUM_QUEUES*`RDS_QBASE_W-1:0] desc_base_i,
     input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] desc_slot_i,
-    input  wire [             `RDS_NUM_QUEUES-1:0] squash_i,
-    input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
+    input  wire [             `RDS_NUM_QUEUES-1:0] halting_i,
+    input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_squash_seq_i,
+    input  wire [             `RDS_NUM_QUEUES-1:0] back_i,
+    input  wire [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] back_seq_i,
     output reg  [             `RDS_NUM_QUEUES-1:0] pick_o,
     // Descriptor read requests
     output wire                                    req_valid_o,
@@ -43,6 +45,7 @@ module rds_qmgr_pick (
     output reg  [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] disp_index_o,
     output reg  [  `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] disp_seq_o,
     output reg  [           `RDS_NUM_QUEUES*2-1:0] disp_band_o,
+    output reg  [             `RDS_NUM_QUEUES-1:0] disp_squashed_o,
     output reg  [             `RDS_NUM_QUEUES-1:0] desc_drop_o
 );
 
@@ -89,6 +92,21 @@ module rds_qmgr_pick (
   reg [QW-1:0] last_reg[0:LEADERS-1];
   reg [QW-1:0] last_next[0:LEADERS-1];
 
+  // One-hot copies of each leader's queue, one for each group of fields that
+  // it selects
+  // A binary queue number would select through mux trees whose first level
+  // loads each bit hundreds of times. Every copy is loaded with the decode of
+  // queue_next, so each equals the decode of queue_reg in every cycle.
+  reg [QUEUES-1:0] queue_hot_next[0:LEADERS-1];
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_flag_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_halt_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_back_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_job_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_fetch_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_base_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_slot_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] hot_route_reg;
+
   // Shared request stage and return order
   reg req_valid_reg;
   reg req_valid_next;
@@ -125,13 +143,7 @@ module rds_qmgr_pick (
 
   integer a;
   integer k;
-  integer q;
   integer e;
-  reg found;
-  reg [QW-1:0] choice;
-  reg fit_found;
-  reg [QW-1:0] fit_choice;
-  reg [QW-1:0] candidate;
   reg request_found;
   reg [1:0] request_leader;
   reg [1:0] request_candidate;
@@ -143,35 +155,138 @@ module rds_qmgr_pick (
   reg answer_due;
   reg [2:0] order_slot;
 
-  // Give up a job that its queue's squash covers before the offer
-  // In LOAD the job's sequence number is still the queue's FETCH.SEQ.
-  reg [LEADERS-1:0] abandon;
-  reg [IDX_W-1:0] job_seq;
-  reg [IDX_W-1:0] job_from_squash;
-  reg job_early;
-  integer n;
+  // Select the fields of each leader's queue through its one-hot copies
+  // A queue squashes from the start of its halt while halting, else from the
+  // start of its squash-back while that runs. Each sequence number is
+  // compared with both starts, and halting picks the result last, because it
+  // arrives late from the trap unit. A job that its queue's squash covers
+  // before the offer is given up; in LOAD its sequence number is still the
+  // queue's FETCH.SEQ. The job's verdict at its answer is formed here too, so
+  // that no subtraction follows the answer routing into the squash-back count.
+  wire [LEADERS-1:0] abandon;
+  wire [LEADERS-1:0] answer_squashed;
+  wire [LEADERS*IDX_W-1:0] load_index;
+  wire [LEADERS*IDX_W-1:0] load_seq;
+  wire [LEADERS*BASE_W-1:0] load_base;
+  wire [LEADERS*IDX_W-1:0] load_slot;
+  genvar g;
+
+  generate
+    for (g = 0; g < LEADERS; g = g + 1) begin : g_leader
+      reg [IDX_W-1:0] halt_seq;
+      reg [IDX_W-1:0] back_seq;
+      reg [IDX_W-1:0] job_fetch_seq;
+      reg [IDX_W-1:0] fetch_index;
+      reg [IDX_W-1:0] fetch_seq;
+      reg [BASE_W-1:0] base;
+      reg [IDX_W-1:0] slot;
+      integer i;
+
+      always @* begin
+        halt_seq      = {IDX_W{1'b0}};
+        back_seq      = {IDX_W{1'b0}};
+        job_fetch_seq = {IDX_W{1'b0}};
+        fetch_index   = {IDX_W{1'b0}};
+        fetch_seq     = {IDX_W{1'b0}};
+        base          = {BASE_W{1'b0}};
+        slot          = {IDX_W{1'b0}};
+        for (i = 0; i < QUEUES; i = i + 1) begin
+          halt_seq = halt_seq |
+              (halt_squash_seq_i[i*IDX_W+:IDX_W] & {IDX_W{hot_halt_reg[g*QUEUES+i]}});
+          back_seq = back_seq | (back_seq_i[i*IDX_W+:IDX_W] & {IDX_W{hot_back_reg[g*QUEUES+i]}});
+          job_fetch_seq = job_fetch_seq |
+              (fetch_seq_i[i*IDX_W+:IDX_W] & {IDX_W{hot_job_reg[g*QUEUES+i]}});
+          fetch_index = fetch_index |
+              (fetch_index_i[i*IDX_W+:IDX_W] & {IDX_W{hot_fetch_reg[g*QUEUES+i]}});
+          fetch_seq = fetch_seq |
+              (fetch_seq_i[i*IDX_W+:IDX_W] & {IDX_W{hot_fetch_reg[g*QUEUES+i]}});
+          base = base | (desc_base_i[i*BASE_W+:BASE_W] & {BASE_W{hot_base_reg[g*QUEUES+i]}});
+          slot = slot | (desc_slot_i[i*IDX_W+:IDX_W] & {IDX_W{hot_slot_reg[g*QUEUES+i]}});
+        end
+      end
+
+      wire queue_halting = |(hot_flag_reg[g*QUEUES+:QUEUES] & halting_i);
+      wire queue_back = |(hot_flag_reg[g*QUEUES+:QUEUES] & back_i);
+      wire job_early = (state_reg[g] == LEADER_LOAD) || (state_reg[g] == LEADER_SUM) ||
+          (state_reg[g] == LEADER_REQUEST) || (state_reg[g] == LEADER_FETCH);
+      wire [IDX_W-1:0] job_seq = (state_reg[g] == LEADER_LOAD) ? job_fetch_seq : seq_reg[g];
+      wire [IDX_W-1:0] job_from_halt = job_seq - halt_seq;
+      wire [IDX_W-1:0] job_from_back = job_seq - back_seq;
+      wire [IDX_W-1:0] answer_from_halt = seq_reg[g] - halt_seq;
+      wire [IDX_W-1:0] answer_from_back = seq_reg[g] - back_seq;
+
+      assign abandon[g] = job_early && (queue_halting ? !job_from_halt[IDX_W-1] :
+          queue_back && !job_from_back[IDX_W-1]);
+      assign answer_squashed[g] = queue_halting ? !answer_from_halt[IDX_W-1] :
+          queue_back && !answer_from_back[IDX_W-1];
+      assign load_index[g*IDX_W+:IDX_W] = fetch_index;
+      assign load_seq[g*IDX_W+:IDX_W] = fetch_seq;
+      assign load_base[g*BASE_W+:BASE_W] = base;
+      assign load_slot[g*IDX_W+:IDX_W] = slot;
+    end
+  endgenerate
+
+  // Copy the answer and offer states once for each group of answer fields
+  // Each copy drives the routing selects of its own fields, so that no select
+  // of a leader and a queue loads every field of the answer. Every copy equals
+  // its state decode in every cycle.
+  (* keep *) reg [LEADERS-1:0] answer_verdict_reg;
+  (* keep *) reg [LEADERS-1:0] answer_index_reg;
+  (* keep *) reg [LEADERS-1:0] answer_seq_reg;
+  (* keep *) reg [LEADERS-1:0] answer_band_reg;
+  (* keep *) reg [LEADERS-1:0] offer_verdict_reg;
+  (* keep *) reg [LEADERS-1:0] offer_index_reg;
+  (* keep *) reg [LEADERS-1:0] offer_seq_reg;
+  (* keep *) reg [LEADERS-1:0] offer_band_reg;
+
+  // Order each group's queues from the one after its last pick
+  // The search runs on masks of the queues after the last pick, registered
+  // beside it, so that the last pick's register does not load every step.
+  // A queue whose parked job now fits goes first, because that job will not
+  // park again.
+  reg [QUEUES-1:0] after_reg[0:LEADERS-1];
+  reg [QUEUES-1:0] group_queues;
+  reg [QUEUES-1:0] pool;
+  reg [QUEUES-1:0] order;
+  reg [QUEUES-1:0] choice_hot[0:LEADERS-1];
+  reg [QW-1:0] choice[0:LEADERS-1];
+  reg [LEADERS-1:0] found;
+  integer p;
+  integer b;
+
+  function [QUEUES-1:0] queues_after;
+    input [QW-1:0] last;
+    integer i;
+    begin
+      for (i = 0; i < QUEUES; i = i + 1) begin
+        queues_after[i] = (i > last);
+      end
+    end
+  endfunction
 
   always @* begin
-    job_seq = {IDX_W{1'b0}};
-    job_from_squash = {IDX_W{1'b0}};
-    job_early = 1'b0;
-    for (n = 0; n < LEADERS; n = n + 1) begin
-      job_early = (state_reg[n] == LEADER_LOAD) || (state_reg[n] == LEADER_SUM) ||
-          (state_reg[n] == LEADER_REQUEST) || (state_reg[n] == LEADER_FETCH);
-      job_seq = (state_reg[n] == LEADER_LOAD) ? fetch_seq_i[queue_reg[n]*IDX_W+:IDX_W] : seq_reg[n];
-      job_from_squash = job_seq - squash_seq_i[queue_reg[n]*IDX_W+:IDX_W];
-      abandon[n] = job_early && squash_i[queue_reg[n]] && !job_from_squash[IDX_W-1];
+    group_queues = {QUEUES{1'b0}};
+    pool         = {QUEUES{1'b0}};
+    order        = {QUEUES{1'b0}};
+    for (p = 0; p < LEADERS; p = p + 1) begin
+      for (b = 0; b < QUEUES; b = b + 1) begin
+        group_queues[b] = eligible_i[b] && (queue_leader_i[b*2+:2] == p[1:0]);
+      end
+      pool = ((group_queues & fits_i) != {QUEUES{1'b0}}) ? (group_queues & fits_i) : group_queues;
+      order = ((pool & after_reg[p]) != {QUEUES{1'b0}}) ? (pool & after_reg[p]) : pool;
+      found[p] = (group_queues != {QUEUES{1'b0}});
+      choice_hot[p] = order & (~order + {{(QUEUES - 1) {1'b0}}, 1'b1});
+      choice[p] = {QW{1'b0}};
+      for (b = 0; b < QUEUES; b = b + 1) begin
+        if (choice_hot[p][b]) begin
+          choice[p] = choice[p] | b[QW-1:0];
+        end
+      end
     end
   end
 
   always @* begin
     pick_o            = {QUEUES{1'b0}};
-    disp_valid_o      = {QUEUES{1'b0}};
-    disp_status_o     = {(QUEUES * `RDS_DISP_W) {1'b0}};
-    disp_cause_o      = {(QUEUES * `RDS_CAUSE_W) {1'b0}};
-    disp_index_o      = {(QUEUES * IDX_W) {1'b0}};
-    disp_seq_o        = {(QUEUES * IDX_W) {1'b0}};
-    disp_band_o       = {(QUEUES * 2) {1'b0}};
     desc_drop_o       = {QUEUES{1'b0}};
     req_valid_next    = req_valid_reg;
     req_addr_next     = req_addr_reg;
@@ -191,21 +306,16 @@ module rds_qmgr_pick (
     request_found     = 1'b0;
     request_leader    = 2'd0;
     request_candidate = 2'd0;
-    q                 = 0;
-    found             = 1'b0;
-    choice            = {QW{1'b0}};
-    fit_found         = 1'b0;
-    fit_choice        = {QW{1'b0}};
-    candidate         = {QW{1'b0}};
     for (a = 0; a < LEADERS; a = a + 1) begin
       state_next[a] = state_reg[a];
       queue_next[a] = queue_reg[a];
+      queue_hot_next[a] = {{(QUEUES - 1) {1'b0}}, 1'b1} << queue_reg[a];
       index_next[a] = index_reg[a];
-      seq_next[a]   = seq_reg[a];
-      base_next[a]  = base_reg[a];
-      slot_next[a]  = slot_reg[a];
-      addr_next[a]  = addr_reg[a];
-      last_next[a]  = last_reg[a];
+      seq_next[a] = seq_reg[a];
+      base_next[a] = base_reg[a];
+      slot_next[a] = slot_reg[a];
+      addr_next[a] = addr_reg[a];
+      last_next[a] = last_reg[a];
     end
     for (e = 0; e < ORDER_DEPTH; e = e + 1) begin
       order_next[e]      = order_reg[e];
@@ -213,44 +323,23 @@ module rds_qmgr_pick (
     end
 
     // Pick round-robin among the queues of each group
-    // A queue whose parked job now fits goes first, because that job will
-    // not park again.
     for (a = 0; a < LEADERS; a = a + 1) begin
-      found      = 1'b0;
-      choice     = {QW{1'b0}};
-      fit_found  = 1'b0;
-      fit_choice = {QW{1'b0}};
-      for (k = 1; k <= QUEUES; k = k + 1) begin
-        candidate = last_reg[a] + k[QW-1:0];
-        if (eligible_i[candidate] && (queue_leader_i[candidate*2+:2] == a[1:0])) begin
-          if (!found) begin
-            found  = 1'b1;
-            choice = candidate;
-          end
-          if (!fit_found && fits_i[candidate]) begin
-            fit_found  = 1'b1;
-            fit_choice = candidate;
-          end
-        end
-      end
-      if (fit_found) begin
-        choice = fit_choice;
-      end
-      if (found && pick_enable_i[a] && leader_mask_i[a] && pick_ready_i[a] &&
+      if (found[a] && pick_enable_i[a] && leader_mask_i[a] && pick_ready_i[a] &&
           (state_reg[a] == LEADER_IDLE)) begin
-        pick_o[choice] = 1'b1;
-        state_next[a]  = LEADER_LOAD;
-        queue_next[a]  = choice;
-        last_next[a]   = choice;
+        pick_o            = pick_o | choice_hot[a];
+        state_next[a]     = LEADER_LOAD;
+        queue_next[a]     = choice[a];
+        queue_hot_next[a] = choice_hot[a];
+        last_next[a]      = choice[a];
       end
 
       // Read the picked queue's indices in the next cycle, off the pick path
       // The queue takes the pick into its indices only at the end of this cycle.
       if (state_reg[a] == LEADER_LOAD) begin
-        index_next[a] = fetch_index_i[queue_reg[a]*IDX_W+:IDX_W];
-        seq_next[a]   = fetch_seq_i[queue_reg[a]*IDX_W+:IDX_W];
-        base_next[a]  = desc_base_i[queue_reg[a]*BASE_W+:BASE_W];
-        slot_next[a]  = desc_slot_i[queue_reg[a]*IDX_W+:IDX_W];
+        index_next[a] = load_index[a*IDX_W+:IDX_W];
+        seq_next[a]   = load_seq[a*IDX_W+:IDX_W];
+        base_next[a]  = load_base[a*BASE_W+:BASE_W];
+        slot_next[a]  = load_slot[a*IDX_W+:IDX_W];
         state_next[a] = LEADER_SUM;
       end
 
@@ -270,9 +359,9 @@ module rds_qmgr_pick (
       // round-robin turn goes back to the dropped queue, so that a job squashed
       // back by a partition change is picked again before queues behind it.
       if (abandon[a]) begin
-        desc_drop_o[queue_reg[a]] = 1'b1;
+        desc_drop_o   = desc_drop_o | hot_route_reg[a*QUEUES+:QUEUES];
         state_next[a] = LEADER_IDLE;
-        last_next[a] = queue_reg[a] - 1'b1;
+        last_next[a]  = queue_reg[a] - 1'b1;
       end
     end
 
@@ -325,18 +414,11 @@ module rds_qmgr_pick (
       state_next[head] = LEADER_ANSWER;
     end
 
-    // Route each dispatch answer to its queue
+    // Free each leader that its array answers
     for (a = 0; a < LEADERS; a = a + 1) begin
       answer_due = (state_reg[a] == LEADER_ANSWER) ||
           ((state_reg[a] == LEADER_OFFER) && offer_taken && (head == a[1:0]));
       if (disp_valid_i[a] && answer_due) begin
-        q = {28'd0, queue_reg[a]};
-        disp_valid_o[q] = 1'b1;
-        disp_status_o[q*`RDS_DISP_W+:`RDS_DISP_W] = disp_status_i[a*`RDS_DISP_W+:`RDS_DISP_W];
-        disp_cause_o[q*`RDS_CAUSE_W+:`RDS_CAUSE_W] = disp_cause_i[a*`RDS_CAUSE_W+:`RDS_CAUSE_W];
-        disp_index_o[q*IDX_W+:IDX_W] = index_reg[a];
-        disp_seq_o[q*IDX_W+:IDX_W] = seq_reg[a];
-        disp_band_o[q*2+:2] = disp_band_i[a*2+:2];
         state_next[a] = LEADER_IDLE;
       end
     end
@@ -357,6 +439,57 @@ module rds_qmgr_pick (
         {{(ORDER_W - 1) {1'b0}}, order_pop};
   end
 
+  // Route each dispatch answer to its queue
+  // Each field group takes its select from its own copy of the states.
+  reg [LEADERS-1:0] due_verdict;
+  reg [LEADERS-1:0] due_index;
+  reg [LEADERS-1:0] due_seq;
+  reg [LEADERS-1:0] due_band;
+  reg [LEADERS-1:0] head_offer;
+  integer r;
+  integer t;
+
+  always @* begin
+    for (r = 0; r < LEADERS; r = r + 1) begin
+      head_offer[r] = offer_taken && (head == r[1:0]);
+      due_verdict[r] = disp_valid_i[r] &&
+          (answer_verdict_reg[r] || (offer_verdict_reg[r] && head_offer[r]));
+      due_index[r] = disp_valid_i[r] &&
+          (answer_index_reg[r] || (offer_index_reg[r] && head_offer[r]));
+      due_seq[r] = disp_valid_i[r] && (answer_seq_reg[r] || (offer_seq_reg[r] && head_offer[r]));
+      due_band[r] = disp_valid_i[r] && (answer_band_reg[r] || (offer_band_reg[r] && head_offer[r]));
+    end
+  end
+
+  always @* begin
+    disp_valid_o    = {QUEUES{1'b0}};
+    disp_status_o   = {(QUEUES * `RDS_DISP_W) {1'b0}};
+    disp_cause_o    = {(QUEUES * `RDS_CAUSE_W) {1'b0}};
+    disp_squashed_o = {QUEUES{1'b0}};
+    disp_index_o    = {(QUEUES * IDX_W) {1'b0}};
+    disp_seq_o      = {(QUEUES * IDX_W) {1'b0}};
+    disp_band_o     = {(QUEUES * 2) {1'b0}};
+    for (t = 0; t < QUEUES; t = t + 1) begin
+      for (r = 0; r < LEADERS; r = r + 1) begin
+        if (due_verdict[r] && hot_route_reg[r*QUEUES+t]) begin
+          disp_valid_o[t] = 1'b1;
+          disp_status_o[t*`RDS_DISP_W+:`RDS_DISP_W] = disp_status_i[r*`RDS_DISP_W+:`RDS_DISP_W];
+          disp_cause_o[t*`RDS_CAUSE_W+:`RDS_CAUSE_W] = disp_cause_i[r*`RDS_CAUSE_W+:`RDS_CAUSE_W];
+          disp_squashed_o[t] = answer_squashed[r];
+        end
+        if (due_index[r] && hot_route_reg[r*QUEUES+t]) begin
+          disp_index_o[t*IDX_W+:IDX_W] = index_reg[r];
+        end
+        if (due_seq[r] && hot_route_reg[r*QUEUES+t]) begin
+          disp_seq_o[t*IDX_W+:IDX_W] = seq_reg[r];
+        end
+        if (due_band[r] && hot_route_reg[r*QUEUES+t]) begin
+          disp_band_o[t*2+:2] = disp_band_i[r*2+:2];
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg   <= 1'b0;
@@ -367,9 +500,26 @@ module rds_qmgr_pick (
       offer_reg       <= 1'b0;
       for (a = 0; a < LEADERS; a = a + 1) begin
         state_reg[a] <= LEADER_IDLE;
-        last_reg[a]  <= {QW{1'b1}};
+        last_reg[a] <= {QW{1'b1}};
+        after_reg[a] <= {QUEUES{1'b0}};
         queue_reg[a] <= {QW{1'b0}};
+        hot_flag_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_halt_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_back_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_job_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_fetch_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_base_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_slot_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
+        hot_route_reg[a*QUEUES+:QUEUES] <= {{(QUEUES - 1) {1'b0}}, 1'b1};
       end
+      answer_verdict_reg <= {LEADERS{1'b0}};
+      answer_index_reg   <= {LEADERS{1'b0}};
+      answer_seq_reg     <= {LEADERS{1'b0}};
+      answer_band_reg    <= {LEADERS{1'b0}};
+      offer_verdict_reg  <= {LEADERS{1'b0}};
+      offer_index_reg    <= {LEADERS{1'b0}};
+      offer_seq_reg      <= {LEADERS{1'b0}};
+      offer_band_reg     <= {LEADERS{1'b0}};
       for (e = 0; e < ORDER_DEPTH; e = e + 1) begin
         order_reg[e]      <= 2'd0;
         order_dead_reg[e] <= 1'b0;
@@ -382,9 +532,26 @@ module rds_qmgr_pick (
       err_reg         <= err_next;
       offer_reg       <= offer_next;
       for (a = 0; a < LEADERS; a = a + 1) begin
-        state_reg[a] <= state_next[a];
-        last_reg[a]  <= last_next[a];
-        queue_reg[a] <= queue_next[a];
+        state_reg[a]                    <= state_next[a];
+        last_reg[a]                     <= last_next[a];
+        after_reg[a]                    <= queues_after(last_next[a]);
+        queue_reg[a]                    <= queue_next[a];
+        hot_flag_reg[a*QUEUES+:QUEUES]  <= queue_hot_next[a];
+        hot_halt_reg[a*QUEUES+:QUEUES]  <= queue_hot_next[a];
+        hot_back_reg[a*QUEUES+:QUEUES]  <= queue_hot_next[a];
+        hot_job_reg[a*QUEUES+:QUEUES]   <= queue_hot_next[a];
+        hot_fetch_reg[a*QUEUES+:QUEUES] <= queue_hot_next[a];
+        hot_base_reg[a*QUEUES+:QUEUES]  <= queue_hot_next[a];
+        hot_slot_reg[a*QUEUES+:QUEUES]  <= queue_hot_next[a];
+        hot_route_reg[a*QUEUES+:QUEUES] <= queue_hot_next[a];
+        answer_verdict_reg[a]           <= (state_next[a] == LEADER_ANSWER);
+        answer_index_reg[a]             <= (state_next[a] == LEADER_ANSWER);
+        answer_seq_reg[a]               <= (state_next[a] == LEADER_ANSWER);
+        answer_band_reg[a]              <= (state_next[a] == LEADER_ANSWER);
+        offer_verdict_reg[a]            <= (state_next[a] == LEADER_OFFER);
+        offer_index_reg[a]              <= (state_next[a] == LEADER_OFFER);
+        offer_seq_reg[a]                <= (state_next[a] == LEADER_OFFER);
+        offer_band_reg[a]               <= (state_next[a] == LEADER_OFFER);
       end
       for (e = 0; e < ORDER_DEPTH; e = e + 1) begin
         order_reg[e]      <= order_next[e];

@@ -5,71 +5,75 @@
 module rds_qmgr_queue #(
     parameter integer QUEUE = 0
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         block_enable_i,
-    input  wire [      `RDS_PART_W-1:0] part_i,
-    input  wire [                  1:0] home_i,
-    input  wire [                  1:0] steer_i,
-    input  wire                         steer_pending_i,
-    input  wire                         wr_en_i,
-    input  wire [      `RDS_QREG_W-1:0] wr_offset_i,
-    input  wire [ `RDS_AXIL_DATA_W-1:0] wr_data_i,
-    input  wire [      `RDS_QREG_W-1:0] rd_offset_i,
-    output reg  [ `RDS_AXIL_DATA_W-1:0] rd_data_o,
-    input  wire                         pick_i,
-    input  wire                         disp_valid_i,
-    input  wire [      `RDS_DISP_W-1:0] disp_status_i,
-    input  wire [       `RDS_IDX_W-1:0] disp_index_i,
-    input  wire [       `RDS_IDX_W-1:0] disp_seq_i,
-    input  wire [                  1:0] disp_band_i,
-    input  wire                         desc_drop_i,
-    input  wire                         start_valid_i,
-    input  wire [       `RDS_IDX_W-1:0] start_seq_i,
-    input  wire                         back_i,
-    input  wire                         done_valid_i,
-    input  wire [       `RDS_IDX_W-1:0] done_seq_i,
-    input  wire                         done_err_i,
-    input  wire                         done_trap_i,
-    input  wire                         halt_i,
-    input  wire [       `RDS_IDX_W-1:0] halt_index_i,
-    input  wire [       `RDS_IDX_W-1:0] halt_seq_i,
-    input  wire                         halting_i,
-    input  wire                         halting_pick_i,
-    input  wire                         halting_drop_i,
-    input  wire                         halting_squash_i,
-    input  wire                         halting_start_i,
-    input  wire                         halted_i,
-    input  wire [       `RDS_IDX_W-1:0] halt_squash_seq_i,
-    input  wire [ `RDS_AXIL_DATA_W-1:0] trap_info_i,
-    input  wire [ `RDS_AXIL_DATA_W-1:0] trap_pos_i,
-    input  wire [ `RDS_AXIL_DATA_W-1:0] trap_score_i,
-    output wire                         eligible_o,
-    output wire                         fits_o,
-    output wire [                  1:0] leader_o,
-    output wire [       `RDS_IDX_W-1:0] fetch_index_o,
-    output wire [       `RDS_IDX_W-1:0] fetch_seq_o,
-    output wire [     `RDS_QBASE_W-1:0] desc_base_o,
-    output wire [       `RDS_IDX_W-1:0] desc_slot_o,
-    output wire [     `RDS_QBASE_W-1:0] cpl_base_o,
-    output wire [`RDS_QRING_LOG2_W-1:0] cpl_size_o,
-    output wire [       `RDS_IDX_W-1:0] cpl_prod_o,
-    output wire                         squash_o,
-    output wire [       `RDS_IDX_W-1:0] squash_seq_o,
-    output wire                         pick_squash_o,
-    output wire [       `RDS_IDX_W-1:0] pick_squash_seq_o,
-    output wire                         busy_o,
-    output wire                         record_wait_o,
-    output wire                         release_o,
-    output wire                         visible_o,
-    output wire                         irq_set_o,
-    output wire                         irq_clear_o,
-    output wire                         ignored_o
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  block_enable_i,
+    input  wire [               `RDS_PART_W-1:0] part_i,
+    input  wire [                           1:0] home_i,
+    input  wire [                           1:0] steer_i,
+    input  wire                                  steer_pending_i,
+    input  wire                                  wr_en_i,
+    input  wire [               `RDS_QREG_W-1:0] wr_offset_i,
+    input  wire [          `RDS_AXIL_DATA_W-1:0] wr_data_i,
+    input  wire [               `RDS_QREG_W-1:0] rd_offset_i,
+    output reg  [          `RDS_AXIL_DATA_W-1:0] rd_data_o,
+    input  wire                                  pick_i,
+    input  wire                                  disp_valid_i,
+    input  wire [               `RDS_DISP_W-1:0] disp_status_i,
+    input  wire [                `RDS_IDX_W-1:0] disp_index_i,
+    input  wire [                `RDS_IDX_W-1:0] disp_seq_i,
+    input  wire [                           1:0] disp_band_i,
+    input  wire                                  disp_squashed_i,
+    input  wire                                  desc_drop_i,
+    input  wire                                  start_valid_i,
+    input  wire [                `RDS_IDX_W-1:0] start_seq_i,
+    input  wire                                  back_i,
+    input  wire                                  done_valid_i,
+    input  wire [                `RDS_IDX_W-1:0] done_seq_i,
+    input  wire                                  done_err_i,
+    input  wire                                  done_trap_i,
+    input  wire                                  halt_i,
+    input  wire [                `RDS_IDX_W-1:0] halt_index_i,
+    input  wire [                `RDS_IDX_W-1:0] halt_seq_i,
+    input  wire                                  halting_i,
+    input  wire                                  halting_pick_i,
+    input  wire                                  halting_squash_i,
+    input  wire                                  halting_start_i,
+    input  wire [           `RDS_NUM_ARRAYS-1:0] halting_feed_i,
+    input  wire                                  halted_i,
+    input  wire [                `RDS_IDX_W-1:0] halt_squash_seq_i,
+    input  wire [          `RDS_AXIL_DATA_W-1:0] trap_info_i,
+    input  wire [          `RDS_AXIL_DATA_W-1:0] trap_pos_i,
+    input  wire [          `RDS_AXIL_DATA_W-1:0] trap_score_i,
+    output wire                                  eligible_o,
+    output wire                                  fits_o,
+    output wire [                           1:0] leader_o,
+    output wire [                `RDS_IDX_W-1:0] fetch_index_o,
+    output wire [                `RDS_IDX_W-1:0] fetch_seq_o,
+    output wire [              `RDS_QBASE_W-1:0] desc_base_o,
+    output wire [                `RDS_IDX_W-1:0] desc_slot_o,
+    output wire [              `RDS_QBASE_W-1:0] cpl_base_o,
+    output wire [         `RDS_QRING_LOG2_W-1:0] cpl_size_o,
+    output wire [                `RDS_IDX_W-1:0] cpl_prod_o,
+    output wire                                  squash_o,
+    output wire [                `RDS_IDX_W-1:0] squash_seq_o,
+    output wire                                  pick_back_o,
+    output wire [                `RDS_IDX_W-1:0] pick_back_seq_o,
+    output wire [           `RDS_NUM_ARRAYS-1:0] feed_squash_o,
+    output wire [`RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] feed_squash_seq_o,
+    output wire                                  busy_o,
+    output wire                                  record_wait_o,
+    output wire                                  release_o,
+    output wire                                  visible_o,
+    output wire                                  irq_set_o,
+    output wire                                  irq_clear_o,
+    output wire                                  ignored_o
 );
 
   localparam integer BASE_W = `RDS_QBASE_W;
   localparam integer IDX_W = `RDS_IDX_W;
   localparam integer FLIGHT_W = 5;
+  localparam integer FEEDERS = `RDS_NUM_ARRAYS;
   localparam integer LOG2_W = `RDS_QRING_LOG2_W;
   localparam integer COUNT_W = `RDS_COALESCE_COUNT_W;
   localparam integer TIMER_W = `RDS_COALESCE_TIMER_W;
@@ -137,39 +141,37 @@ module rds_qmgr_queue #(
   reg reset_cmd;
   reg release_cmd;
   reg coalesce_fire;
-  reg [IDX_W-1:0] back_size;
   reg back_any;
+  (* keep *) reg [FEEDERS-1:0] back_feed_reg;
+  (* keep *) reg back_pick_reg;
 
   // Squash range covers every sequence number from squash_seq onward
   // A halt squashes until the queue is empty, a squash-back until its own
   // jobs have left. Each sequence number is compared with both squash
   // starts, and halting picks the result last, because it arrives late from
-  // the trap unit. The pick eligibility, the two squash outputs and the
-  // verdicts each read a copy of halting of their own, which keeps the load of
-  // every copy small. The pick unit reads a squash output of its own, equal to
-  // the other, so that the wide squash nets of the feeders stay off its paths.
+  // the trap unit. The pick eligibility, the squash outputs and the verdicts
+  // each read a copy of halting of their own, which keeps the load of every
+  // copy small. Each feeder reads a squash output of its own, equal to the
+  // other, so that no squash net loads more than one of them. The pick unit
+  // forms its squash itself, from its own copies of halting and of the
+  // squash-back flag.
   wire held = halting_i || halted_i;
   wire squashing = halting_squash_i || back_reg;
   wire [IDX_W-1:0] squash_seq = halting_squash_i ? halt_squash_seq_i : back_seq_reg;
-  wire pick_squashing = halting_drop_i || back_reg;
-  wire [IDX_W-1:0] pick_squash_seq = halting_drop_i ? halt_squash_seq_i : back_seq_reg;
   wire [IDX_W-1:0] done_from_halt = done_seq_i - halt_squash_seq_i;
   wire [IDX_W-1:0] done_from_back = done_seq_i - back_seq_reg;
-  wire [IDX_W-1:0] disp_from_halt = disp_seq_i - halt_squash_seq_i;
-  wire [IDX_W-1:0] disp_from_back = disp_seq_i - back_seq_reg;
   wire [IDX_W-1:0] early_from_halt = early_seq_reg - halt_squash_seq_i;
   wire [IDX_W-1:0] early_from_back = early_seq_reg - back_seq_reg;
   wire [IDX_W-1:0] start_from_halt = start_seq_i - halt_squash_seq_i;
   wire [IDX_W-1:0] start_from_back = start_seq_i - back_seq_reg;
   wire done_squashed = halting_start_i ? !done_from_halt[IDX_W-1] :
       back_reg && !done_from_back[IDX_W-1];
-  wire disp_squashed = halting_start_i ? !disp_from_halt[IDX_W-1] :
-      back_reg && !disp_from_back[IDX_W-1];
   wire early_squashed = halting_start_i ? !early_from_halt[IDX_W-1] :
       back_reg && !early_from_back[IDX_W-1];
   wire start_squashed = halting_start_i ? !start_from_halt[IDX_W-1] :
       back_reg && !start_from_back[IDX_W-1];
   wire disp_parked = disp_valid_i && (disp_status_i == `RDS_DISP_PARKED);
+  wire park = disp_parked && !disp_squashed_i;
 
   // Group leader and band width of a home array
   function [1:0] group_leader;
@@ -210,6 +212,38 @@ module rds_qmgr_queue #(
   // Count picks a cycle late, also off the pick path
   reg pick_reg;
   wire empty = (flight_reg == {FLIGHT_W{1'b0}}) && !pick_reg;
+
+  // Count the jobs of a squash-back out
+  // The count is compared with the jobs that leave in this cycle rather than
+  // their difference with zero, which keeps a subtraction off the answer path.
+  wire back_job_done = done_valid_i && done_squashed;
+  wire back_job_parked = disp_parked && disp_squashed_i;
+  wire [1:0] back_leaving = {1'b0, back_job_done} + {1'b0, desc_drop_i} + {1'b0, back_job_parked};
+  wire back_last = (back_count_reg == {{(FLIGHT_W - 2) {1'b0}}, back_leaving});
+
+  // Size a new squash-back from the indices before this cycle's countdown
+  // A squash-back starts only while none runs, so the countdown cannot move
+  // these indices in that cycle.
+  wire fetch_advance = pick_reg && !squashing;
+  wire [IDX_W-1:0] fetch_seq_picked = fetch_seq_reg + {{(IDX_W - 1) {1'b0}}, fetch_advance};
+  wire start_taken = start_valid_i && !start_squashed;
+  wire [IDX_W-1:0] start_seq_plus = start_seq_i + 1'b1;
+  wire [IDX_W-1:0] start_seq_started = start_taken ? start_seq_plus : start_seq_reg;
+  wire [FLIGHT_W-1:0] fetch_seq_sized = park ? disp_seq_i[FLIGHT_W-1:0] :
+      fetch_seq_picked[FLIGHT_W-1:0];
+  wire [FLIGHT_W-1:0] back_size = fetch_seq_sized - start_seq_started[FLIGHT_W-1:0];
+
+  // Test for no job, or only the pick of this cycle, to squash back by
+  // equality of the indices, so that no carry chain decides the squash-back
+  wire [IDX_W-1:0] disp_seq_plus = disp_seq_i + 1'b1;
+  wire [IDX_W-1:0] fetch_seq_picked_plus = fetch_seq_picked + 1'b1;
+  wire back_none = park ?
+      (start_taken ? (disp_seq_i == start_seq_plus) : (disp_seq_i == start_seq_reg)) :
+      (start_taken ? (fetch_seq_picked == start_seq_plus) : (fetch_seq_picked == start_seq_reg));
+  wire back_pick_only = park ?
+      (start_taken ? (disp_seq_plus == start_seq_plus) : (disp_seq_plus == start_seq_reg)) :
+      (start_taken ? (fetch_seq_picked_plus == start_seq_plus) :
+      (fetch_seq_picked_plus == start_seq_reg));
 
   // Free completion slot
   // The test is registered and lags a cycle. A stale verdict only delays a
@@ -268,7 +302,6 @@ module rds_qmgr_queue #(
     back_next           = back_reg;
     back_count_next     = back_count_reg;
     fits_next           = fits_reg;
-    back_size           = {IDX_W{1'b0}};
     back_any            = 1'b0;
     advance             = 1'b0;
     ignored_pulse       = 1'b0;
@@ -279,9 +312,9 @@ module rds_qmgr_queue #(
     // Take the pick a cycle late, off the pick path
     // A rollback in the cycle of the pick has put the queue in halting, and
     // the squashed pick must not move the indices again.
-    if (pick_reg && !squashing) begin
+    if (fetch_advance) begin
       fetch_index_next = fetch_index_reg + 1'b1;
-      fetch_seq_next   = fetch_seq_reg + 1'b1;
+      fetch_seq_next   = fetch_seq_picked;
     end
 
     // Count jobs in flight
@@ -291,18 +324,16 @@ module rds_qmgr_queue #(
 
     // Follow the starts, so that a squash-back knows where to begin
     // A squashed job that started before its slot saw the squash is ignored.
-    if (start_valid_i && !start_squashed) begin
-      start_seq_next = start_seq_i + 1'b1;
+    if (start_taken) begin
+      start_seq_next = start_seq_started;
     end
 
     // Count the jobs of a squash-back out, then roll back to the first of them
     // In-flight jobs keep the index and sequence number a fixed distance apart,
     // which gives the descriptor index of the first job.
     if (back_reg) begin
-      back_count_next = back_count_reg - {{(FLIGHT_W - 1) {1'b0}}, done_valid_i && done_squashed} -
-          {{(FLIGHT_W - 1) {1'b0}}, desc_drop_i} -
-          {{(FLIGHT_W - 1) {1'b0}}, disp_parked && disp_squashed};
-      if (back_count_next == {FLIGHT_W{1'b0}}) begin
+      back_count_next = back_count_reg - {{(FLIGHT_W - 2) {1'b0}}, back_leaving};
+      if (back_last) begin
         back_next        = 1'b0;
         fetch_index_next = fetch_index_reg - (fetch_seq_reg - back_seq_reg);
         fetch_seq_next   = back_seq_reg;
@@ -317,7 +348,7 @@ module rds_qmgr_queue #(
     end
 
     // Park a job whose band width differs from its group
-    if (disp_valid_i && !disp_squashed && (disp_status_i == `RDS_DISP_PARKED)) begin
+    if (park) begin
       fetch_index_next = disp_index_i;
       fetch_seq_next   = disp_seq_i;
       parked_next      = 1'b1;
@@ -361,11 +392,10 @@ module rds_qmgr_queue #(
     // late from the pick unit, so it only selects between sizes formed
     // without it.
     if (back_i && !back_reg && !halt_i && !halting_start_i) begin
-      back_size = fetch_seq_next - start_seq_next;
-      back_any  = pick_i ? (back_size != {IDX_W{1'b1}}) : (back_size != {IDX_W{1'b0}});
+      back_any = pick_i ? !back_pick_only : !back_none;
       if (back_any) begin
         back_next       = 1'b1;
-        back_count_next = pick_i ? back_size[FLIGHT_W-1:0] + 1'b1 : back_size[FLIGHT_W-1:0];
+        back_count_next = pick_i ? back_size + 1'b1 : back_size;
         back_seq_next   = start_seq_next;
       end
     end
@@ -541,6 +571,8 @@ module rds_qmgr_queue #(
       part_seen_reg      <= `RDS_PART_4X64;
       start_seq_reg      <= {IDX_W{1'b0}};
       back_reg           <= 1'b0;
+      back_feed_reg      <= {FEEDERS{1'b0}};
+      back_pick_reg      <= 1'b0;
       back_count_reg     <= {FLIGHT_W{1'b0}};
       pick_reg           <= 1'b0;
       cpl_free_reg       <= 1'b0;
@@ -573,6 +605,8 @@ module rds_qmgr_queue #(
       part_seen_reg      <= part_i;
       start_seq_reg      <= start_seq_next;
       back_reg           <= back_next;
+      back_feed_reg      <= {FEEDERS{back_next}};
+      back_pick_reg      <= back_next;
       back_count_reg     <= back_count_next;
       pick_reg           <= pick_i;
       cpl_free_reg       <= cpl_free;
@@ -615,25 +649,36 @@ module rds_qmgr_queue #(
   end
 
   // Outputs
-  assign fits_o            = fits_reg;
-  assign leader_o          = leader_reg;
-  assign fetch_index_o     = fetch_index_reg;
-  assign fetch_seq_o       = fetch_seq_reg;
-  assign desc_base_o       = desc_base_reg;
-  assign desc_slot_o       = fetch_index_reg & ~({IDX_W{1'b1}} << desc_size_reg);
-  assign cpl_base_o        = cpl_base_reg;
-  assign cpl_size_o        = cpl_size_reg;
-  assign cpl_prod_o        = cpl_prod_reg;
-  assign squash_o          = squashing;
-  assign squash_seq_o      = squash_seq;
-  assign pick_squash_o     = pick_squashing;
-  assign pick_squash_seq_o = pick_squash_seq;
-  assign busy_o            = !empty;
-  assign record_wait_o     = early_valid_reg;
-  assign release_o         = release_cmd;
-  assign visible_o         = advance;
-  assign irq_set_o         = coalesce_fire;
-  assign irq_clear_o       = reset_cmd;
-  assign ignored_o         = ignored_pulse;
+  assign fits_o          = fits_reg;
+  assign leader_o        = leader_reg;
+  assign fetch_index_o   = fetch_index_reg;
+  assign fetch_seq_o     = fetch_seq_reg;
+  assign desc_base_o     = desc_base_reg;
+  assign desc_slot_o     = fetch_index_reg & ~({IDX_W{1'b1}} << desc_size_reg);
+  assign cpl_base_o      = cpl_base_reg;
+  assign cpl_size_o      = cpl_size_reg;
+  assign cpl_prod_o      = cpl_prod_reg;
+  assign squash_o        = squashing;
+  assign squash_seq_o    = squash_seq;
+  assign pick_back_o     = back_pick_reg;
+  assign pick_back_seq_o = back_seq_reg;
+  assign busy_o          = !empty;
+  assign record_wait_o   = early_valid_reg;
+  assign release_o       = release_cmd;
+  assign visible_o       = advance;
+  assign irq_set_o       = coalesce_fire;
+  assign irq_clear_o     = reset_cmd;
+  assign ignored_o       = ignored_pulse;
+
+  // Give each feeder its squash from its own copies of halting and of the
+  // squash-back flag
+  genvar f;
+  generate
+    for (f = 0; f < FEEDERS; f = f + 1) begin : g_feed
+      assign feed_squash_o[f] = halting_feed_i[f] || back_feed_reg[f];
+      assign feed_squash_seq_o[f*IDX_W+:IDX_W] = halting_feed_i[f] ? halt_squash_seq_i :
+          back_seq_reg;
+    end
+  endgenerate
 
 endmodule

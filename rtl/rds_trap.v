@@ -51,6 +51,7 @@ module rds_trap (
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_pick_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_drop_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_squash_o,
+    output wire [ `RDS_NUM_ARRAYS*`RDS_NUM_QUEUES-1:0] halting_feed_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halting_start_o,
     output wire [                 `RDS_NUM_QUEUES-1:0] halted_o,
     output wire [      `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_squash_seq_o,
@@ -93,6 +94,7 @@ module rds_trap (
   (* keep *) reg [QUEUES-1:0] halting_drop_reg;
   (* keep *) reg [QUEUES-1:0] halting_squash_reg;
   (* keep *) reg [QUEUES-1:0] halting_start_reg;
+  (* keep *) reg [LEADERS*QUEUES-1:0] halting_feed_reg;
   reg [QUEUES-1:0] halted_reg;
   reg [QUEUES-1:0] halted_next;
   reg [QUEUES*IDX_W-1:0] squash_from_reg;
@@ -345,6 +347,7 @@ module rds_trap (
       halting_drop_reg   <= {QUEUES{1'b0}};
       halting_squash_reg <= {QUEUES{1'b0}};
       halting_start_reg  <= {QUEUES{1'b0}};
+      halting_feed_reg   <= {(LEADERS * QUEUES) {1'b0}};
       halted_reg         <= {QUEUES{1'b0}};
       squash_from_reg    <= {(QUEUES * IDX_W) {1'b0}};
       cause_reg          <= {(QUEUES * CAUSE_W) {1'b0}};
@@ -362,6 +365,7 @@ module rds_trap (
       halting_drop_reg   <= halting_next;
       halting_squash_reg <= halting_next;
       halting_start_reg  <= halting_next;
+      halting_feed_reg   <= {LEADERS{halting_next}};
       halted_reg         <= halted_next;
       squash_from_reg    <= squash_from_next;
       cause_reg          <= cause_next;
@@ -395,11 +399,12 @@ module rds_trap (
   // Outputs
   // A halt always loads index_reg and squash_from_reg with its index and
   // squash start, so they serve as the halt's index and sequence number.
-  // Each queue reads its halting bit from five registers loaded alike, one
+  // Each queue reads its halting bit from nine registers loaded alike, one
   // each for its state and commands, its pick eligibility, the squash that the
-  // pick unit reads, the squash that the other units read, and its start
-  // compare and squash verdicts. That keeps the load small at the head of the
-  // paths through the pick. The copies carry keep, so that synthesis does not
+  // pick unit reads, the squash that the trap unit, the engines, the writer and
+  // the marks read, the squash of each feeder, and its start compare and
+  // squash verdicts. That keeps the load small at the head of the paths through
+  // the pick and the squash. The copies carry keep, so that synthesis does not
   // join them.
   assign halt_o = halt_reg;
   assign halt_index_o = index_reg;
@@ -409,6 +414,7 @@ module rds_trap (
   assign halting_drop_o = halting_drop_reg;
   assign halting_squash_o = halting_squash_reg;
   assign halting_start_o = halting_start_reg;
+  assign halting_feed_o = halting_feed_reg;
   assign halted_o = halted_reg;
   assign halt_squash_seq_o = squash_from_reg;
   assign irq_o = leave | record_failed;

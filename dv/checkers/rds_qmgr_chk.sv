@@ -53,8 +53,15 @@ module rds_qmgr_chk (
     input logic [                    `RDS_NUM_QUEUES-1:0] squash_o,
     input logic [         `RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_o,
     input logic [                                   31:0] stat_screened_reg,
-    input logic [                                   31:0] stat_filtered_reg
+    input logic [                                   31:0] stat_filtered_reg,
+    input logic [                    `RDS_NUM_QUEUES-1:0] halting_i,
+    input logic [                    `RDS_NUM_QUEUES-1:0] halting_drop_i
 );
+
+  // The pick unit's copy of halting agrees
+  a_pick_halting :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> halting_drop_i == halting_i)
+  else $error("rds_qmgr: the pick unit's copy of halting differs");
 
   // Leaders of the partition in force, which may still hand over old picks
   logic [`RDS_NUM_ARRAYS-1:0] current_mask;
@@ -259,9 +266,13 @@ module rds_qmgr_queue_chk (
     input logic [       `RDS_IDX_W-1:0] cpl_prod_reg,
     input logic [       `RDS_IDX_W-1:0] squash_seq_reg,
     input logic                         squashing,
-    input logic                         pick_squash_o,
-    input logic [       `RDS_IDX_W-1:0] pick_squash_seq_o,
+    input logic                         pick_back_o,
+    input logic [       `RDS_IDX_W-1:0] pick_back_seq_o,
+    input logic [       `RDS_IDX_W-1:0] back_seq_reg,
+    input logic [  `RDS_NUM_ARRAYS-1:0] feed_squash_o,
+    input logic [`RDS_NUM_ARRAYS*`RDS_IDX_W-1:0] feed_squash_seq_o,
     input logic                         back_reg,
+    input logic [  `RDS_NUM_ARRAYS-1:0] back_feed_reg,
     input logic [                  4:0] back_count_reg,
     input logic [       `RDS_IDX_W-1:0] fetch_seq_reg,
     input logic [       `RDS_IDX_W-1:0] start_seq_reg,
@@ -271,9 +282,9 @@ module rds_qmgr_queue_chk (
     input logic [       `RDS_IDX_W-1:0] early_seq_reg,
     input logic                         halting_i,
     input logic                         halting_pick_i,
-    input logic                         halting_drop_i,
     input logic                         halting_squash_i,
     input logic                         halting_start_i,
+    input logic [  `RDS_NUM_ARRAYS-1:0] halting_feed_i,
     input logic                         halt_i,
     input logic [       `RDS_IDX_W-1:0] halt_index_i,
     input logic [       `RDS_IDX_W-1:0] halt_seq_i,
@@ -380,15 +391,24 @@ module rds_qmgr_queue_chk (
   // Every copy of halting agrees
   a_halting_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> halting_pick_i == halting_i && halting_drop_i == halting_i &&
-      halting_squash_i == halting_i && halting_start_i == halting_i)
+      rst_n |-> halting_pick_i == halting_i &&
+      halting_squash_i == halting_i && halting_start_i == halting_i &&
+      halting_feed_i == {`RDS_NUM_ARRAYS{halting_i}})
   else $error("rds_qmgr: the copies of halting differ");
 
-  // The pick unit's squash output equals the other
-  a_pick_squash :
+  // Every copy of the squash-back flag agrees
+  a_back_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> pick_squash_o == squashing && pick_squash_seq_o == squash_seq_reg)
-  else $error("rds_qmgr: the squash output of the pick unit differs from the other");
+      rst_n |-> back_feed_reg == {`RDS_NUM_ARRAYS{back_reg}} && pick_back_o == back_reg &&
+      pick_back_seq_o == back_seq_reg)
+  else $error("rds_qmgr: the copies of the squash-back flag differ");
+
+  // Each feeder's squash output equals the other
+  a_feed_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> feed_squash_o == {`RDS_NUM_ARRAYS{squashing}} &&
+      feed_squash_seq_o == {`RDS_NUM_ARRAYS{squash_seq_reg}})
+  else $error("rds_qmgr: the squash output of a feeder differs from the other");
 
   // Outside a squash, the jobs that have not started are the youngest in flight
   a_start_behind_fetch :
@@ -466,7 +486,9 @@ bind rds_qmgr rds_qmgr_chk u_rds_qmgr_chk (
     .squash_o         (squash_o),
     .squash_seq_o     (squash_seq_o),
     .stat_screened_reg(u_regs.stat_screened_reg),
-    .stat_filtered_reg(u_regs.stat_filtered_reg)
+    .stat_filtered_reg(u_regs.stat_filtered_reg),
+    .halting_i        (halting_i),
+    .halting_drop_i   (halting_drop_i)
 );
 
 bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
@@ -483,9 +505,13 @@ bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
     .cpl_prod_reg     (cpl_prod_reg),
     .squash_seq_reg   (squash_seq),
     .squashing        (squashing),
-    .pick_squash_o    (pick_squash_o),
-    .pick_squash_seq_o(pick_squash_seq_o),
+    .pick_back_o      (pick_back_o),
+    .pick_back_seq_o  (pick_back_seq_o),
+    .back_seq_reg     (back_seq_reg),
+    .feed_squash_o    (feed_squash_o),
+    .feed_squash_seq_o(feed_squash_seq_o),
     .back_reg         (back_reg),
+    .back_feed_reg    (back_feed_reg),
     .back_count_reg   (back_count_reg),
     .fetch_seq_reg    (fetch_seq_reg),
     .start_seq_reg    (start_seq_reg),
@@ -495,9 +521,9 @@ bind rds_qmgr_queue rds_qmgr_queue_chk u_rds_qmgr_queue_chk (
     .early_seq_reg    (early_seq_reg),
     .halting_i        (halting_i),
     .halting_pick_i   (halting_pick_i),
-    .halting_drop_i   (halting_drop_i),
     .halting_squash_i (halting_squash_i),
     .halting_start_i  (halting_start_i),
+    .halting_feed_i   (halting_feed_i),
     .halt_i           (halt_i),
     .halt_index_i     (halt_index_i),
     .halt_seq_i       (halt_seq_i),

@@ -10,8 +10,10 @@ module rds_qmgr_pick_chk #(
     input logic                                  rst_n,
     input logic [           `RDS_NUM_QUEUES-1:0] pick_o,
     input logic [           `RDS_NUM_QUEUES-1:0] fits_i,
-    input logic [           `RDS_NUM_QUEUES-1:0] squash_i,
-    input logic [`RDS_NUM_QUEUES*`RDS_IDX_W-1:0] squash_seq_i,
+    input logic [           `RDS_NUM_QUEUES-1:0] halting_i,
+    input logic [`RDS_NUM_QUEUES*`RDS_IDX_W-1:0] halt_squash_seq_i,
+    input logic [           `RDS_NUM_QUEUES-1:0] back_i,
+    input logic [`RDS_NUM_QUEUES*`RDS_IDX_W-1:0] back_seq_i,
     input logic [           `RDS_NUM_QUEUES-1:0] disp_valid_o,
     input logic [           `RDS_NUM_QUEUES-1:0] desc_drop_o,
     input logic [           `RDS_NUM_ARRAYS-1:0] pick_valid_o,
@@ -20,6 +22,12 @@ module rds_qmgr_pick_chk #(
     input logic                                  rsp_valid_i,
     input logic                                  rsp_ready_o,
     input logic [           `RDS_NUM_ARRAYS-1:0] leader_busy,
+    input logic [           `RDS_NUM_ARRAYS-1:0] leader_answer,
+    input logic [           `RDS_NUM_ARRAYS-1:0] leader_offer,
+    input logic [         4*`RDS_NUM_ARRAYS-1:0] answer_copies,
+    input logic [         4*`RDS_NUM_ARRAYS-1:0] offer_copies,
+    input logic [`RDS_NUM_ARRAYS*`RDS_NUM_QUEUES-1:0] queue_decode,
+    input logic [8*`RDS_NUM_ARRAYS*`RDS_NUM_QUEUES-1:0] queue_hots,
     input logic [                   ORDER_W-1:0] order_count_reg,
     input logic                                  order_push,
     input logic                                  order_pop,
@@ -29,6 +37,17 @@ module rds_qmgr_pick_chk #(
 
   localparam int QUEUES = `RDS_NUM_QUEUES;
   localparam int IDX_W = `RDS_IDX_W;
+
+  // Squash of each queue, from its halt or else its squash-back
+  logic [QUEUES-1:0] squash_i;
+  logic [QUEUES*IDX_W-1:0] squash_seq_i;
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      squash_i[q] = halting_i[q] || back_i[q];
+      squash_seq_i[q*IDX_W+:IDX_W] = halting_i[q] ? halt_squash_seq_i[q*IDX_W+:IDX_W] :
+          back_seq_i[q*IDX_W+:IDX_W];
+    end
+  end
 
   // Count the picks of each queue that have not ended
   logic [2:0] held_reg[QUEUES];
@@ -143,6 +162,17 @@ module rds_qmgr_pick_chk #(
       rst_n && $past(rst_n) && offer_new |-> !offer_covered_before)
   else $error("rds_qmgr_pick: queue %0d job %0d offered after its squash", offer_queue, offer_seq);
 
+  // Every copy of the answer and offer states agrees with the state
+  a_state_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> answer_copies == {4{leader_answer}} && offer_copies == {4{leader_offer}})
+  else $error("rds_qmgr_pick: the copies of the answer and offer states differ");
+
+  // Every one-hot copy of the leaders' queues is the decode of the queue
+  a_queue_hots :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> queue_hots == {8{queue_decode}})
+  else $error("rds_qmgr_pick: a one-hot copy of a leader's queue differs from its decode");
+
   // Cover the new paths
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && desc_drop_o != '0);
@@ -167,8 +197,10 @@ bind rds_qmgr_pick rds_qmgr_pick_chk #(
     .rst_n          (rst_n),
     .pick_o         (pick_o),
     .fits_i         (fits_i),
-    .squash_i       (squash_i),
-    .squash_seq_i   (squash_seq_i),
+    .halting_i        (halting_i),
+    .halt_squash_seq_i(halt_squash_seq_i),
+    .back_i           (back_i),
+    .back_seq_i       (back_seq_i),
     .disp_valid_o   (disp_valid_o),
     .desc_drop_o    (desc_drop_o),
     .pick_valid_o   (pick_valid_o),
@@ -181,6 +213,33 @@ bind rds_qmgr_pick rds_qmgr_pick_chk #(
       state_reg[2] != LEADER_IDLE,
       state_reg[1] != LEADER_IDLE,
       state_reg[0] != LEADER_IDLE
+    }),
+    .leader_answer  ({
+      state_reg[3] == LEADER_ANSWER,
+      state_reg[2] == LEADER_ANSWER,
+      state_reg[1] == LEADER_ANSWER,
+      state_reg[0] == LEADER_ANSWER
+    }),
+    .leader_offer   ({
+      state_reg[3] == LEADER_OFFER,
+      state_reg[2] == LEADER_OFFER,
+      state_reg[1] == LEADER_OFFER,
+      state_reg[0] == LEADER_OFFER
+    }),
+    .answer_copies  ({answer_verdict_reg, answer_index_reg, answer_seq_reg, answer_band_reg}),
+    .offer_copies   ({offer_verdict_reg, offer_index_reg, offer_seq_reg, offer_band_reg}),
+    .queue_decode   ({
+      16'd1 << queue_reg[3], 16'd1 << queue_reg[2], 16'd1 << queue_reg[1], 16'd1 << queue_reg[0]
+    }),
+    .queue_hots     ({
+      hot_flag_reg,
+      hot_halt_reg,
+      hot_back_reg,
+      hot_job_reg,
+      hot_fetch_reg,
+      hot_base_reg,
+      hot_slot_reg,
+      hot_route_reg
     }),
     .order_count_reg(order_count_reg),
     .order_push     (order_push),

@@ -64,8 +64,11 @@ module rds_completion_order_prop (
   logic [IDX_W-1:0] cpl_prod_o;
   logic squash_o;
   logic [IDX_W-1:0] squash_seq_o;
-  logic pick_squash_o;
-  logic [IDX_W-1:0] pick_squash_seq_o;
+  logic pick_back_o;
+  logic [IDX_W-1:0] pick_back_seq_o;
+  // The feeders' squashes equal squash_o
+  logic [`RDS_NUM_ARRAYS-1:0] unused_feed_squash;
+  logic [`RDS_NUM_ARRAYS*IDX_W-1:0] unused_feed_squash_seq;
   logic busy_o;
   logic record_wait_o;
   logic release_o;
@@ -83,12 +86,22 @@ module rds_completion_order_prop (
   logic [QUEUES-1:0] halting_drop;
   logic [QUEUES-1:0] halting_squash;
   logic [QUEUES-1:0] halting_start;
+  logic [`RDS_NUM_ARRAYS*QUEUES-1:0] halting_feed;
   logic [QUEUES-1:0] halted;
   logic [QUEUES*IDX_W-1:0] halt_squash_seq;
   logic [QUEUES-1:0] trap_irq;
   logic [QUEUES*DATA_W-1:0] trap_info;
   logic [QUEUES*DATA_W-1:0] trap_pos;
   logic [QUEUES*DATA_W-1:0] trap_score;
+
+  // Judge the answer against the squash as the pick unit does
+  logic [IDX_W-1:0] disp_from_halt;
+  logic [IDX_W-1:0] disp_from_back;
+  logic disp_squashed;
+  assign disp_from_halt = disp_seq_i - halt_squash_seq[IDX_W-1:0];
+  assign disp_from_back = disp_seq_i - pick_back_seq_o;
+  assign disp_squashed = halting_drop[0] ? !disp_from_halt[IDX_W-1] :
+      pick_back_o && !disp_from_back[IDX_W-1];
 
   rds_qmgr_queue #(
       .QUEUE(0)
@@ -111,6 +124,7 @@ module rds_completion_order_prop (
       .disp_index_i     (disp_index_i),
       .disp_seq_i       (disp_seq_i),
       .disp_band_i      (disp_band_i),
+      .disp_squashed_i  (disp_squashed),
       .desc_drop_i      (desc_drop_i),
       .start_valid_i    (start_valid_i),
       .start_seq_i      (start_seq_i),
@@ -124,9 +138,11 @@ module rds_completion_order_prop (
       .halt_seq_i       (halt_seq[IDX_W-1:0]),
       .halting_i        (halting[0]),
       .halting_pick_i   (halting_pick[0]),
-      .halting_drop_i   (halting_drop[0]),
       .halting_squash_i (halting_squash[0]),
       .halting_start_i  (halting_start[0]),
+      .halting_feed_i   ({
+        halting_feed[3*QUEUES], halting_feed[2*QUEUES], halting_feed[QUEUES], halting_feed[0]
+      }),
       .halted_i         (halted[0]),
       .halt_squash_seq_i(halt_squash_seq[IDX_W-1:0]),
       .trap_info_i      (trap_info[DATA_W-1:0]),
@@ -143,8 +159,10 @@ module rds_completion_order_prop (
       .cpl_prod_o       (cpl_prod_o),
       .squash_o         (squash_o),
       .squash_seq_o     (squash_seq_o),
-      .pick_squash_o    (pick_squash_o),
-      .pick_squash_seq_o(pick_squash_seq_o),
+      .pick_back_o      (pick_back_o),
+      .pick_back_seq_o  (pick_back_seq_o),
+      .feed_squash_o    (unused_feed_squash),
+      .feed_squash_seq_o(unused_feed_squash_seq),
       .busy_o           (busy_o),
       .record_wait_o    (record_wait_o),
       .release_o        (release_o),
@@ -216,6 +234,7 @@ module rds_completion_order_prop (
       .halting_drop_o   (halting_drop),
       .halting_squash_o (halting_squash),
       .halting_start_o  (halting_start),
+      .halting_feed_o   (halting_feed),
       .halted_o         (halted),
       .halt_squash_seq_o(halt_squash_seq),
       .irq_o            (trap_irq),

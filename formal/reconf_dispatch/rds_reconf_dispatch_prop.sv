@@ -94,6 +94,7 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES-1:0] halting_drop;
   logic [QUEUES-1:0] halting_squash;
   logic [QUEUES-1:0] halting_start;
+  logic [ARRAYS*QUEUES-1:0] halting_feed;
   logic [QUEUES-1:0] halted;
   logic [QUEUES*IDX_W-1:0] halt_squash_seq;
   logic [QUEUES-1:0] queue_busy;
@@ -123,6 +124,9 @@ module rds_reconf_dispatch_prop #(
   logic [QUEUES*`RDS_AXIL_DATA_W-1:0] unused_trap_score;
   logic [`RDS_AXIL_DATA_W-1:0] unused_stat_traps;
   logic [QUEUES*`RDS_QBASE_W-1:0] unused_cpl_base;
+  // The feeders' squashes equal squash, which the feeder model reads
+  logic [ARRAYS*QUEUES-1:0] unused_feed_squash;
+  logic [ARRAYS*QUEUES*IDX_W-1:0] unused_feed_squash_seq;
   logic [QUEUES*`RDS_QRING_LOG2_W-1:0] unused_cpl_size;
   logic [QUEUES*IDX_W-1:0] cpl_prod;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -195,6 +199,7 @@ module rds_reconf_dispatch_prop #(
       .halting_drop_i   (halting_drop),
       .halting_squash_i (halting_squash),
       .halting_start_i  (halting_start),
+      .halting_feed_i   (halting_feed),
       .halted_i         (halted),
       .halt_squash_seq_i(halt_squash_seq),
       .trap_irq_i       ({QUEUES{1'b0}}),
@@ -211,6 +216,8 @@ module rds_reconf_dispatch_prop #(
       .cpl_prod_o       (cpl_prod),
       .squash_o         (squash),
       .squash_seq_o     (squash_seq),
+      .feed_squash_o    (unused_feed_squash),
+      .feed_squash_seq_o(unused_feed_squash_seq),
       .part_next_o      (part_next),
       .part_pick_o      (part_pick),
       .part_feed_o      (part_feed),
@@ -262,6 +269,7 @@ module rds_reconf_dispatch_prop #(
         .halting_drop_o   (halting_drop),
         .halting_squash_o (halting_squash),
         .halting_start_o  (halting_start),
+        .halting_feed_o   (halting_feed),
         .halted_o         (halted),
         .halt_squash_seq_o(halt_squash_seq),
         .irq_o            (unused_trap_irq),
@@ -279,6 +287,7 @@ module rds_reconf_dispatch_prop #(
     assign halting_drop = '0;
     assign halting_squash = '0;
     assign halting_start = '0;
+    assign halting_feed = '0;
     assign halted = '0;
     assign halt_squash_seq = '0;
   end
