@@ -758,10 +758,10 @@ tests have none).
      - Measured
      - Target
    * - line coverage of ``rtl/``
-     - 99.5% (563 of 566)
+     - 99.5% (573 of 576)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.6% (1,447 of 1,468)
+     - 98.5% (1,467 of 1,490)
      - 90%
    * - bins of the core testbench's covergroup
      - 19 of 19
@@ -833,6 +833,13 @@ cores, and could not have ended within 120 minutes on 2.
      - Wall-clock time
      - CPU time
      - Checks
+   * - 8 cores, commit "Point the mutant rows of the trap unit and the
+       queue at the lines that their text moved to", on a machine with no
+       other run but a stopped equivalence job. The Verilator build of
+       ``tb_top`` took 1,663.5 s (2,071 s of CPU) of the 1,800 s allowed
+     - 45 min 24 s
+     - 203 min in the runner's table of times
+     - 266 passed, 0 failed
    * - 8 cores, commit "Give the pick unit a squash output of its own,
        from a fifth copy of halting, so that the feeders' wide squash nets
        stay off its paths", while equivalence runs of the block shared the
@@ -1735,20 +1742,21 @@ Design                 Job                     Cells      Time      Open values
 ``rds_chain_array``    ``rds_chain_array``     99,499     35 s      none
 =====================  ======================  =========  ========  ============
 
-On the netlist of this version, with five copies of the trap unit's halting
-bit (``make gates-netlist DESIGN=rds_top``, -156.9 ps, 2,287,577 cells), the
-ten unit jobs of ``rds_top`` exited with 0 (``rds_qmgr`` in 29 s with 57,646
-cells, ``rds_trap`` in 9 s with 22,385), and the top job, which holds the
-four feeders with their prefilters (387,408 cells), exited with 2 after
-1,681 s, so that netlist is not proved equal to its RTL. Its hint asked for
-the reset to be named. One run of that job by hand, with the mode set to
-reset and ``rst_n`` held low for 2 cycles, ended NOT-EQUIVALENT after 17
-minutes at the queue manager's box input ``disp_cause_i[11]`` in frame 1, as
-the same runs did on the two versions before it. The difference was not
+On the netlist of this version (``make gates-netlist DESIGN=rds_top``,
++253.2 ps, 2,266,507 cells), the ten unit jobs of ``rds_top`` exited with 0
+(``rds_qmgr`` in 154 s with 58,269 cells, ``rds_trap`` in 76 s with 20,954),
+and the top job, which holds the four feeders with their prefilters (386,913
+cells), exited with 2 after 5,827 s, of which about 30 minutes it stood
+stopped while continuous integration ran, so that netlist is not proved
+equal to its RTL. On the version before, one run of that job by hand, with
+the mode set to reset and ``rst_n`` held low for 2 cycles, ended
+NOT-EQUIVALENT after 17 minutes at the queue manager's box input
+``disp_cause_i[11]`` in frame 1, as the same runs did on the two versions
+before it. It was not repeated on this version, and the difference was not
 analysed. ``make gates DESIGN=rds_top`` passed all four tests on that
-netlist, run two at a time beside other jobs: ``gates_xstart`` in 54.0 s,
-``gates_top_one_queue`` in 148.1 s, ``gates_top_tb_directed`` in 198.1 s and
-``gates_top_reset_mid_tb`` in 154.1 s.
+netlist, run two at a time beside other jobs: ``gates_xstart`` in 24.0 s,
+``gates_top_one_queue`` in 126.7 s, ``gates_top_tb_directed`` in 182.2 s and
+``gates_top_reset_mid_tb`` in 123.6 s.
 
 A job of the whole synthesized netlist of ``rds_chain_array`` gave no answer.
 That netlist (488,140 cells) came from an earlier synthesis run than the one
@@ -1858,10 +1866,11 @@ models and no timing, from unknown register values:
      - ``top_reset_mid`` with 40% traceback jobs, as ``top_reset_mid_tb``
 
 The synthesized netlist of the block layout, with the synthesized netlist of the tile's layout in
-place of its four black boxes (``HARD_NETLISTS``), passed all four tests, run two at a time, in 2
-minutes 36 seconds: ``gates_xstart`` in 13.5 s, ``gates_top_one_queue`` in 69.6 s,
-``gates_top_tb_directed`` in 100.6 s and ``gates_top_reset_mid_tb`` in 83.6 s. It was of this
-version, from the synthesis step that misses the clock, and no routed netlist has run yet.
+place of its four black boxes (``HARD_NETLISTS``), passed all four tests, run two at a time beside
+other runs: ``gates_xstart`` in 157.9 s, ``gates_top_one_queue`` in 280.6 s,
+``gates_top_tb_directed`` in 316.0 s and ``gates_top_reset_mid_tb`` in 490.2 s. It was of this
+version, from the synthesis step that meets the clock by 9.0 ps, and no routed netlist has run
+yet.
 
 ``make gates DESIGN=rds_top`` ran the four tests two at a time on a netlist
 of the release RTL from ``make gates-netlist DESIGN=rds_top``, and all
